@@ -1,0 +1,900 @@
+Malacky-EMB interface specification
+===================================
+
+Malacky-EMB computes pooled embedding bags. Software places job descriptors in a
+ring in memory and rings a doorbell. For each job the block reads an offset array
+that splits an index array into bags, gathers the table row named by every index
+over two 512-bit AXI4 read managers, reduces each bag into FP32 and writes one
+pooled vector per bag. A completion record is written to a second ring once
+every output write of the job has its response.
+
+This document specifies everything that is seen at the ports and registers. It
+is the reference for the testbench and the transaction-level model. Where the
+model and the RTL disagree, this document decides.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, with a target of 400 MHz, and one synchronous
+active-low reset, ``rst_n``. Every input except ``qreqn`` is sampled on the
+rising edge of ``clk``. ``qreqn`` is asynchronous and passes a two-flop
+synchronizer.
+
+While ``rst_n`` is low the block drives ``pready`` low, drives every AXI
+``valid`` output and every ``ready`` output (``rready``, ``bready``) low, and
+so accepts no transfer on any port. A reset ends every job in flight without a
+completion record, so the AXI subordinates must be reset together with the
+block. It clears the control state, the registers (to the reset values below),
+the cache's valid and pending bits and both coalescing windows. It does not
+clear the table descriptor RAM, the accumulators or the data buffers, and
+nothing visible depends on their contents. ``qreqn`` must be low while
+``rst_n`` is low. The block leaves reset in the Q-Channel stopped state and
+starts running when ``qreqn`` rises. An APB access in the first cycle after
+reset is held with ``pready`` low until the block is running, and then
+completes normally.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 address (byte address, bits [1:0] ignored).
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes, protection (ignored).
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 read data, wait state control and error.
+   * - ``m0_ar*``, ``m1_ar*``
+     - out/in
+     - see below
+     - Row managers 0 and 1, AXI4 read address channel: ``arid`` (4),
+       ``araddr`` (48), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2),
+       ``arcache`` (4), ``arprot`` (3), ``arvalid``, ``arready``.
+   * - ``m0_r*``, ``m1_r*``
+     - in/out
+     - see below
+     - Row managers 0 and 1, AXI4 read data channel: ``rid`` (4), ``rdata``
+       (512), ``rresp`` (2), ``rlast``, ``rvalid``, ``rready``.
+   * - ``mc_aw*``, ``mc_w*``, ``mc_b*``
+     - out/in
+     - see below
+     - Control manager, AXI4 write channels: ``awid`` (4), ``awaddr`` (48),
+       ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``,
+       ``awvalid``, ``awready``, ``wdata`` (256), ``wstrb`` (32), ``wlast``,
+       ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``.
+   * - ``mc_ar*``, ``mc_r*``
+     - out/in
+     - see below
+     - Control manager, AXI4 read channels as for the row managers, with 256-bit
+       ``rdata``.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled cause is set.
+   * - ``qreqn``
+     - in
+     - 1
+     - Q-Channel quiescence request, active low, asynchronous.
+   * - ``qacceptn``, ``qdeny``, ``qactive``
+     - out
+     - 1
+     - Q-Channel accept (active low), deny and activity.
+
+AXI managers
+------------
+
+Every AXI transaction uses INCR bursts, never crosses a 4 KB boundary and has
+``arcache``/``awcache`` = 0b0011 and ``arprot``/``awprot`` = 0. Addresses are
+48 bits. The block never issues a transaction while ``rst_n`` is low and
+always accepts every response it has asked for.
+
+Row managers
+~~~~~~~~~~~~
+
+Each row manager reads table rows for one gather port. A row is read as the
+64-byte beats that hold it (``arsize`` = 6, ``araddr`` 64-byte aligned, at most
+65 beats a row), split into bursts at 4 KB boundaries. Bytes of those beats
+outside the row are ignored. Up to 256 bursts can be outstanding on each
+manager, on 16 IDs with at most 16 outstanding bursts per ID. The subordinate
+may return bursts of different IDs in any order and may interleave their beats.
+Beats of one ID must return in request order, as AXI4 requires. ``rready`` is
+high whenever the block is out of reset, except that a port may hold it for a
+cycle while its beat buffer write port serves cache hit data.
+
+Control manager
+~~~~~~~~~~~~~~~
+
+The control manager reads job descriptors and the offset, index and weight
+arrays and writes output vectors and completion records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Channel
+     - ID
+     - Bursts
+   * - Job descriptors
+     - read
+     - 0
+     - Two 32-byte beats per descriptor.
+   * - Offset array
+     - read
+     - 1
+     - Up to 16 beats, 32-byte aligned.
+   * - Index array
+     - read
+     - 2
+     - Up to 16 beats, 32-byte aligned.
+   * - Weight array
+     - read
+     - 3
+     - Up to 16 beats, 32-byte aligned.
+   * - Completion records
+     - write
+     - 0
+     - One 32-byte beat, all strobes set.
+   * - Output vectors
+     - write
+     - 1
+     - Up to 16 beats of 32 bytes, ``wstrb`` covering exactly the output bytes.
+
+Reads on one ID return in order. Output writes of different bags may be issued
+and completed in any order. Every byte of an output vector is written exactly
+once, and no byte outside the output vectors is written.
+
+Q-Channel
+---------
+
+The Q-Channel lets a power controller quiesce the block. The block accepts a
+request only when no job is in a job slot, no AXI transaction is outstanding on
+any manager, no posted descriptor is waiting to be fetched and ``psel`` is low.
+Otherwise it denies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``qreqn``
+     - ``qacceptn``
+     - ``qdeny``
+     - Behaviour
+   * - Running
+     - 1
+     - 1
+     - 0
+     - Normal operation.
+   * - Request
+     - 0
+     - 1
+     - 0
+     - Evaluates the quiescence condition. Accepts (Stopped) or denies (Denied)
+       within a few cycles.
+   * - Stopped
+     - 0
+     - 0
+     - 0
+     - No fetch starts and the APB port holds ``pready`` low. Left when
+       ``qreqn`` rises: ``qacceptn`` rises and the block runs.
+   * - Denied
+     - 0
+     - 1
+     - 1
+     - Runs normally. When ``qreqn`` rises, ``qdeny`` falls and the block is
+       Running again.
+
+``qactive`` is high while the block has work or wants the clock: a job in a
+slot, an outstanding AXI transaction, a posted descriptor not yet fetched, or
+``psel`` high. The ``psel`` term is combinational, so the request for the clock
+appears even when ``clk`` is stopped after the block has accepted. An APB
+access while Stopped completes only after the power controller has raised
+``qreqn`` again.
+
+``qacceptn``, ``qdeny`` and the synchronizer reset low, so the block leaves
+reset Stopped. The power controller must hold ``qreqn`` low while ``rst_n`` is
+low.
+
+Programming model
+-----------------
+
+Rings and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The submission ring holds 2^``SQ_SIZE`` descriptors of 64 bytes at
+``SQ_BASE``. The completion ring holds 2^``CQ_SIZE`` records of 32 bytes at
+``CQ_BASE``. Both rings are addressed by free-running 32-bit counts. The ring
+index of count *k* is *k* mod ring size.
+
+Every descriptor has a 32-bit sequence number: the count of descriptors posted
+before it since the ring was enabled. Writing ``RING_ENABLE`` from 0 to 1 sets
+``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero.
+
+Software posts descriptors by writing them to the ring and then writing the new
+count to ``SQ_TAIL`` (the doorbell). The block fetches descriptors in ring
+order. ``SQ_HEAD`` is the count of descriptors fetched, and a ring slot may be
+rewritten once ``SQ_HEAD`` has passed it. The block writes one completion
+record per descriptor, in sequence order, at ``CQ_TAIL``. Software consumes
+records and writes its count to ``CQ_HEAD``. The block never writes a record
+while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. The finished job
+then keeps its job slot until there is room, and the block stops fetching once
+all four job slots are held.
+
+Jobs
+~~~~
+
+The block holds up to four jobs in job slots. A job's table descriptor is
+copied from the table RAM when its descriptor is fetched, so a later write to
+the table RAM does not affect it. Software must not write a table descriptor
+that a posted job names before that job's completion record is written. If it
+does, the job uses the old or the new value of each 32-bit word.
+
+A job commits when its completion record is queued for writing. Its outputs
+are then all written and acknowledged.
+
+Register map
+------------
+
+Registers are 32 bits wide. Reserved bits read as zero and are ignored on
+writes. An access to an unmapped address, a write to a read-only register, or
+a write that breaks a rule given below completes with ``pslverr`` high and has
+no effect. ``pstrb`` selects the bytes written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D4B0100.
+   * - 0x0004
+     - ``CONTROL``
+     - RW
+     - Bit 0 ``RING_ENABLE``. Reset 0.
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - Bit 0 ``BUSY`` (a job in a slot or a descriptor or completion transfer
+       in flight), bit 1 ``HALTED``, bit 2 ``STOPPED`` (Q-Channel), bit 3
+       ``HELD_FULL``, bit 4 ``WAY_CHANGE_BUSY``.
+   * - 0x0010
+     - ``SQ_BASE_LO``
+     - RW
+     - Submission ring base [31:6]. Bits [5:0] read as zero.
+   * - 0x0014
+     - ``SQ_BASE_HI``
+     - RW
+     - Submission ring base [47:32] in bits [15:0].
+   * - 0x0018
+     - ``SQ_SIZE``
+     - RW
+     - Log2 of the number of descriptors, 1 to 16.
+   * - 0x001C
+     - ``SQ_TAIL``
+     - RW
+     - Doorbell: the count of descriptors posted.
+   * - 0x0020
+     - ``SQ_HEAD``
+     - RO
+     - The count of descriptors fetched.
+   * - 0x0030
+     - ``CQ_BASE_LO``
+     - RW
+     - Completion ring base [31:5]. Bits [4:0] read as zero.
+   * - 0x0034
+     - ``CQ_BASE_HI``
+     - RW
+     - Completion ring base [47:32] in bits [15:0].
+   * - 0x0038
+     - ``CQ_SIZE``
+     - RW
+     - Log2 of the number of records, 1 to 16.
+   * - 0x003C
+     - ``CQ_HEAD``
+     - RW
+     - The count of records consumed by software.
+   * - 0x0040
+     - ``CQ_TAIL``
+     - RO
+     - The count of records written.
+   * - 0x0050
+     - ``ABORT_JOB``
+     - WO
+     - Abort the job whose sequence number is written.
+   * - 0x0054
+     - ``ABORT_QUEUE``
+     - WO
+     - Writing 1 to bit 0 aborts the queue.
+   * - 0x0058
+     - ``ABORT_STATUS``
+     - RO
+     - Bits [1:0] result of the last abort (0 taken, 1 held, 2 ignored, 3
+       rejected), bits [6:4] number of held aborts.
+   * - 0x0060
+     - ``IRQ_STATUS``
+     - RW1C
+     - Interrupt causes, one bit each, cleared by writing 1.
+   * - 0x0064
+     - ``IRQ_ENABLE``
+     - RW
+     - Enables per cause. Reset 0.
+   * - 0x0070
+     - ``LOG_STATUS``
+     - RO/W1C
+     - Bits [5:0] entries in the error log, bit 8 ``OVERFLOW`` (write 1 to
+       clear), bits [31:16] entries dropped (saturating, cleared with
+       ``OVERFLOW``).
+   * - 0x0074
+     - ``LOG_ENTRY0``
+     - RO
+     - Oldest entry: bits [3:0] code, bits [7:4] source.
+   * - 0x0078
+     - ``LOG_ENTRY1``
+     - RO
+     - Oldest entry: sequence number.
+   * - 0x007C
+     - ``LOG_ENTRY2``
+     - RO
+     - Oldest entry: detail [31:0].
+   * - 0x0080
+     - ``LOG_ENTRY3``
+     - RO
+     - Oldest entry: detail [63:32].
+   * - 0x0084
+     - ``LOG_POP``
+     - WO
+     - Writing 1 to bit 0 removes the oldest entry.
+   * - 0x0090
+     - ``COUNT_BYTES_LO``/``HI``
+     - RO
+     - Row bytes read from memory (64-bit, ``HI`` at 0x0094).
+   * - 0x0098
+     - ``COUNT_HITS_LO``/``HI``
+     - RO
+     - Rows served by the hot-row cache.
+   * - 0x00A0
+     - ``COUNT_COALESCED_LO``/``HI``
+     - RO
+     - Rows served by an earlier read of the same row.
+   * - 0x00A8
+     - ``COUNT_STALLS_LO``/``HI``
+     - RO
+     - Cycles in which a port had a row to allocate and no reorder-buffer
+       entry or beat space for it.
+   * - 0x00B0
+     - ``COUNT_CLEAR``
+     - WO
+     - Writing 1 to bit 0 clears the four counters.
+   * - 0x00C0
+     - ``CACHE_CONTROL``
+     - RW
+     - Bit 0 ``CACHE_ENABLE`` (reset 0), bits [15:8] ``WAY_ENABLE`` (reset
+       0xFF).
+   * - 0x00C4
+     - ``CACHE_STATUS``
+     - RO
+     - Bit 0 ``WAY_CHANGE_BUSY``.
+   * - 0x00C8
+     - ``CACHE_INVALIDATE``
+     - WO
+     - Writing 1 to bit 0 invalidates the cache and both coalescing windows.
+   * - 0x00D0
+     - ``POWER_CONTROL``
+     - RW
+     - Bit 0 ``CLOCK_GATING`` (reset 1).
+   * - 0x00D4
+     - ``POWER_STATUS``
+     - RO
+     - Bit 0 ``STOPPED``, bit 1 ``DENIED``, bits [13:8] unit clock enables.
+   * - 0x8000
+     - ``TABLE[0..1023]``
+     - RW
+     - Table descriptors, 32 bytes each (table *t* at 0x8000 + 32 *t*).
+
+Reading a counter's ``LO`` word captures its ``HI`` word, so a ``LO`` then
+``HI`` read gives one consistent 64-bit value.
+
+Write rules
+~~~~~~~~~~~
+
+The following writes complete with ``pslverr`` and have no effect:
+
+* ``SQ_BASE_*``, ``SQ_SIZE``, ``CQ_BASE_*`` or ``CQ_SIZE`` while
+  ``RING_ENABLE`` is 1, and ``SQ_SIZE`` or ``CQ_SIZE`` outside 1 to 16.
+* ``SQ_TAIL`` while ``RING_ENABLE`` is 0, or a value *v* with
+  (*v* - ``SQ_HEAD``) mod 2^32 greater than the submission ring size.
+* ``CQ_HEAD`` while ``RING_ENABLE`` is 0, or a value *v* with
+  (``CQ_TAIL`` - *v*) mod 2^32 greater than the completion ring size.
+* ``RING_ENABLE`` from 1 to 0 while ``BUSY`` is 1.
+* ``ABORT_JOB`` when the abort would be held and four aborts are already held.
+
+A write to ``ABORT_JOB`` or ``ABORT_QUEUE`` holds ``pready`` low until the job
+engine has taken the abort. Table descriptor accesses may add wait states.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``COMPLETION``
+     - A completion record of a job with ``IRQ`` set in its control word is
+       written.
+   * - 1
+     - ``JOB_ERROR``
+     - A completion record with a status other than OK or OK_FLAGGED is
+       written.
+   * - 2
+     - ``QUEUE_HALT``
+     - The queue halts.
+   * - 3
+     - ``LOG``
+     - An entry is added to the error log.
+   * - 4
+     - ``ABORT_IGNORED``
+     - An abort is ignored.
+   * - 5
+     - ``WAY_CHANGE``
+     - A way mask change completes.
+
+Table descriptors
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - Table base [31:0]. Must be a multiple of 4.
+   * - 1
+     - [15:0]
+     - Table base [47:32].
+   * - 2
+     - [31:0]
+     - Row count [31:0].
+   * - 3
+     - [15:0]
+     - Row count [47:32].
+   * - 4
+     - [15:0], [26:16]
+     - Row pitch in bytes (a multiple of 4, at least the row size), dimension
+       (8 to 1,024).
+   * - 5
+     - [2:0], [8]
+     - Format (0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4), cacheable.
+   * - 6, 7
+     - 
+     - Reserved.
+
+Row *i* of a table starts at base + *i* x pitch. The table RAM is not reset.
+Software must write every table descriptor that a job names.
+
+Row formats
+~~~~~~~~~~~
+
+All data is little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Element
+     - Row bytes
+     - Tail
+   * - FP32
+     - 4 bytes
+     - 4 dim
+     - none
+   * - FP16, BF16
+     - 2 bytes
+     - 2 dim
+     - none
+   * - INT8
+     - unsigned 8-bit code
+     - dim + 8
+     - FP32 scale at byte dim, FP32 bias at byte dim + 4
+   * - INT4
+     - unsigned 4-bit code, element 2k in the low nibble of byte k
+     - ceil(dim / 2) + 4
+     - FP16 scale at byte ceil(dim / 2), FP16 bias 2 bytes later
+
+Job descriptor
+--------------
+
+A job descriptor is 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Description
+   * - 0x00
+     - ``CONTROL``
+     - Bits [9:0] table, [17:16] pooling (0 sum, 1 weighted sum, 2 mean, 3
+       max), [19:18] output format (0 FP32, 1 FP16, 2 BF16), [20] 64-bit
+       indices, [21] range rule (0 zero and flag, 1 abort job), [22] ``IRQ``
+       on completion. Other bits must be zero.
+   * - 0x04
+     - ``BAGS``
+     - Number of bags.
+   * - 0x08
+     - ``INDEX_BASE``
+     - Index array address (48 bits in a 64-bit field).
+   * - 0x10
+     - ``OFFSET_BASE``
+     - Offset array address.
+   * - 0x18
+     - ``WEIGHT_BASE``
+     - Weight array address, read in weighted-sum mode only.
+   * - 0x20
+     - ``OUTPUT_BASE``
+     - Address of the first output vector.
+   * - 0x28
+     - ``OUTPUT_STRIDE``
+     - Bytes from one output vector to the next.
+   * - 0x2C
+     - ``TAG``
+     - Copied to the completion record.
+   * - 0x30
+     - 
+     - Reserved, ignored.
+
+A descriptor is invalid, and completes with status INVALID and the cause bits
+below without reading any array, when any check fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause bit
+     - Check
+   * - 0 table
+     - The table number is below 1,024 (always true of the 10-bit field, kept
+       for software that uses wider fields).
+   * - 1 dim
+     - The table's dimension is 8 to 1,024.
+   * - 2 format
+     - The table's format is 0 to 4.
+   * - 3 align
+     - Table base and pitch are multiples of 4, the pitch is at least the row
+       size, the index and offset bases are multiples of the index width, the
+       weight base (weighted sum only) is a multiple of 4, the output base and
+       stride are multiples of 4, and the stride is at least the output vector
+       size.
+   * - 4 address
+     - Bits [63:48] of every address field are zero, and base + rows x pitch
+       is below 2^48.
+   * - 5 mode
+     - The output format is 0 to 2 and the reserved control bits are zero.
+
+A job of zero bags reads nothing and completes with status OK.
+
+Arrays and bags
+---------------
+
+The offset array holds ``BAGS`` + 1 entries of the index width (32 or 64
+bits, unsigned). Bag *b* is formed by the indices at positions
+``offsets[b]`` to ``offsets[b+1] - 1`` of the index array, so the first index
+read is the one at ``offsets[0]``. The weight of the index at position *p* is
+the FP32 value at ``WEIGHT_BASE`` + 4 *p*. If the offsets ever decrease, or a
+bag would hold more than 2^24 indices, the job ends with status OFFSET_ERROR at
+that bag. Bags before it may have been written.
+
+An index at or beyond the table's row count is out of range. Under the zero
+rule the row is not read, contributes +0.0 elements and is flagged. Under the
+abort rule the job is aborted with status INDEX_ERROR.
+
+The output vector of bag *b* is written at ``OUTPUT_BASE`` + *b* x
+``OUTPUT_STRIDE``: dim elements of 4 bytes (FP32) or 2 bytes (FP16, BF16).
+
+Arithmetic
+----------
+
+Results match the following definition bit for bit and do not depend on memory
+timing. Every operation rounds to nearest, ties to even. Subnormal inputs and
+results are kept. Every NaN result is the canonical NaN: FP32 0x7FC00000, FP16
+0x7E00, BF16 0x7FC0. ``fma(a, b, c)`` is the IEEE 754 fused multiply-add with
+one rounding.
+
+Element values:
+
+* FP32 elements are used as stored.
+* FP16 and BF16 elements are widened to FP32 exactly.
+* An INT8 code *q* becomes ``v = fma(q, scale, bias)`` in FP32, with the row's
+  FP32 scale and bias.
+* An INT4 code *q* becomes ``v = fma(q, scale, bias)`` in FP32, with the row's
+  FP16 scale and bias widened exactly.
+* A row that is not read (out of range under the zero rule) or whose read
+  returned SLVERR or DECERR (zero rule) has every element +0.0.
+
+Pooling over the bag's indices in index order, with *w* the FP32 weight in
+weighted-sum mode and 1.0 otherwise:
+
+* Sum, weighted sum and mean: ``acc = +0.0``, then ``acc = fma(w, v, acc)`` for
+  every index.
+* Mean: the sum result divided by *n*, the bag's index count including zeroed
+  rows, as one correctly rounded IEEE binary32 division.
+* Max: ``p = fma(w, v, -0.0)`` for every index, and the result is the IEEE
+  754-2019 ``maximum`` of the values *p* in index order (a NaN operand gives
+  NaN, +0 is above -0). Since max pooling does not read weights, *w* is 1.0.
+* An empty bag yields +0.0 in every element, in every mode.
+
+Output conversion: FP32 results are written as they are. FP16 and BF16 results
+are rounded from the FP32 result to nearest even, with overflow to infinity and
+subnormal results kept.
+
+For a check against float64 arithmetic, the FP32 sum of *n* terms
+*t_i* = *w_i* x *v_i* differs from the exact sum by at most
+(*n* + 1) x 2^-24 x Σ|*t_i*| + *n* x 2^-149, the dequantized element adds
+2^-24 x |*v*| to each term's error, and a 16-bit output adds half a unit in its
+last place.
+
+Errors and aborts
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Zero rule
+     - Abort rule
+   * - Index at or beyond the row count
+     - Row not read, contributes +0.0, flagged, logged
+     - Job aborted, status INDEX_ERROR, logged
+   * - SLVERR or DECERR on a row read
+     - Row contributes +0.0, flagged, logged
+     - Job aborted, status READ_ERROR, logged
+   * - Decreasing offsets, or a bag over 2^24 indices
+     - Job aborted, status OFFSET_ERROR, logged
+     - Same
+   * - SLVERR or DECERR on an offset, index or weight read
+     - Job aborted, status ARRAY_ERROR, logged
+     - Same
+   * - Invalid descriptor
+     - Completion with status INVALID, nothing read, logged
+     - Same
+   * - SLVERR or DECERR on an output write
+     - The job continues, status WRITE_ERROR, logged
+     - Same
+   * - SLVERR or DECERR on a descriptor read or completion write
+     - The queue halts, ``HALTED`` and ``QUEUE_HALT`` set, logged
+     - Same
+
+A flagged row is counted in the completion record's ``FLAGGED_ROWS`` and makes
+the status OK_FLAGGED if nothing worse happens. A row that gets an error
+response on any of its beats is treated as failed. When several rows share one
+read through coalescing, each row applies its own job's rule.
+
+An aborted job issues no new row read and no new output write after the abort
+is taken. Its reads already issued complete and their data is discarded. Its
+output writes already issued complete. Its completion record, with the status
+of the first cause, is written once its reads have drained and its issued
+writes have their responses, in sequence order with the other records. The
+output vectors of an aborted job are undefined.
+
+A halted queue fetches no descriptor and writes no completion record. Jobs in
+the slots run to their end. Software recovers by waiting for ``BUSY`` to fall,
+clearing ``RING_ENABLE`` and enabling the ring again.
+
+Software abort
+~~~~~~~~~~~~~~
+
+``ABORT_JOB`` names a job by sequence number *s*. The job engine takes the
+abort in one cycle, and the outcome is decided in that cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job *s* in that cycle
+     - Outcome
+   * - Fetched and not committed
+     - Taken. The job completes with status ABORTED.
+   * - Posted and not fetched
+     - Held, if fewer than four aborts are held. The job completes with status
+       ABORTED when its turn comes, and its descriptor and arrays are not read
+       (its record has ``TAG`` 0).
+   * - Posted and not fetched, with four aborts held
+     - Rejected with ``pslverr``. Held aborts do not change.
+   * - Committed (its record is queued or written), or not posted
+     - Ignored. ``ABORT_STATUS`` reads 2 and ``ABORT_IGNORED`` is set.
+
+A job whose completion is queued in the same cycle as the abort is taken is
+committed, so the abort is ignored. ``ABORT_QUEUE`` takes the value of
+``SQ_TAIL`` in the cycle it is taken. Every job fetched and not committed is
+aborted, and every descriptor from ``SQ_HEAD`` up to that value completes with
+status ABORTED in sequence order without being read. A doorbell written after
+the abort, which on APB is always a later transfer, posts new jobs that run
+normally. Held aborts are dropped when the ring is disabled.
+
+Completion record
+-----------------
+
+A completion record is 32 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Description
+   * - 0x00
+     - ``SEQ``
+     - Sequence number of the job.
+   * - 0x04
+     - ``STATUS``
+     - Bits [3:0] status, bits [23:16] invalid descriptor causes.
+   * - 0x08
+     - ``TAG``
+     - The descriptor's ``TAG`` (0 when the descriptor was not read).
+   * - 0x0C
+     - ``FLAGGED_ROWS``
+     - Rows flagged under the zero rule.
+   * - 0x10
+     - ``BAGS_WRITTEN``
+     - Bags whose output vector was written.
+   * - 0x14
+     - 
+     - Zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Every bag written.
+   * - 1
+     - OK_FLAGGED
+     - Every bag written, with flagged rows.
+   * - 2
+     - ABORTED
+     - Aborted by software.
+   * - 3
+     - INDEX_ERROR
+     - Out-of-range index under the abort rule.
+   * - 4
+     - READ_ERROR
+     - Row read error under the abort rule.
+   * - 5
+     - OFFSET_ERROR
+     - Decreasing offsets or an oversized bag.
+   * - 6
+     - ARRAY_ERROR
+     - Error response on an offset, index or weight read.
+   * - 7
+     - INVALID
+     - Invalid descriptor.
+   * - 8
+     - WRITE_ERROR
+     - Error response on an output write.
+
+Error log
+---------
+
+The error log keeps the 32 oldest unread entries. An entry that arrives when
+the log is full is dropped and counted in ``LOG_STATUS``. Entries from
+different units in one cycle are logged in an unspecified order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Detail
+   * - 1
+     - Index out of range
+     - The index
+   * - 2
+     - Row read error
+     - The row address
+   * - 3
+     - Offset error
+     - The bag number
+   * - 4
+     - Array read error
+     - The address of the burst
+   * - 5
+     - Invalid descriptor
+     - The cause bits
+   * - 6
+     - Output write error
+     - The output address of the burst
+   * - 7
+     - Job aborted
+     - The status
+   * - 8
+     - Queue halted
+     - The address of the failed transfer
+
+Sources: 0 job engine, 1 index streamer, 2 port 0, 3 port 1, 4 output writer.
+
+Hot-row cache and coalescing
+----------------------------
+
+The hot-row cache and the coalescing windows never change a result: every
+output and completion record is the same with the cache enabled or disabled
+and with any way mask. They change only the counters and the memory traffic.
+This holds as long as memory does not change under a job. Software that writes
+a table's rows in memory must write ``CACHE_INVALIDATE`` afterwards and before
+posting a job that reads them, whether the cache is enabled or not, because the
+coalescing windows can also hold a row in flight. Rows requested after the
+invalidate is taken use no data fetched before it.
+
+The cache serves only tables with the cacheable bit set and only while
+``CACHE_ENABLE`` is 1. A write to ``WAY_ENABLE`` starts a way change.
+``WAY_CHANGE_BUSY`` is high until the ways being turned off have no pending
+fill and are invalid. The ``WAY_CHANGE`` interrupt is set when it ends. A
+further write to ``WAY_ENABLE`` while busy completes with ``pslverr``.
+
+Power
+-----
+
+With ``CLOCK_GATING`` set, the clock of a unit with no work is stopped, and
+lane groups and memories are enabled only when used. Gating never changes a
+result or a cycle of the port protocols as seen by a subordinate, apart from
+power.
+
+Ordering between requests
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Abort and the completion of the same job
+     - Decided in the cycle the abort is taken, as in the abort table.
+   * - Queue abort and a doorbell
+     - The doorbell is after the abort.
+   * - APB write of a table descriptor and a job's snapshot of it
+     - Each 32-bit word is seen old or new. Software must avoid it.
+   * - Invalidate or way change and lookups or fills in flight
+     - Rows requested after the invalidate use no older data. Results never
+       depend on the order.
+   * - Completion ring full
+     - The record waits in its slot. Fetching stops when every slot is held.
+   * - APB access while Stopped
+     - ``pready`` stays low until the block runs again.
+   * - Two bags written to overlapping output bytes (possible only across
+       jobs)
+     - The order is free.
+   * - Memory written by another agent during a job
+     - Rows and arrays may be read at any time between the doorbell and the
+       completion. Results are then undefined.

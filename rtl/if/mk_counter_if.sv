@@ -1,0 +1,13 @@
+interface mk_counter_if;
+
+  // event pulses counted by the register block
+  logic read_beat;
+  logic cache_hit;
+  logic coalesced;
+  logic stall;
+
+  modport source(output read_beat, output cache_hit, output coalesced, output stall);
+
+  modport sink(input read_beat, input cache_hit, input coalesced, input stall);
+
+endinterface

@@ -1,0 +1,369 @@
+module mk_emb
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // apb4 subordinate
+    input  logic [APB_ADDR_WIDTH-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [APB_DATA_WIDTH-1:0] pwdata,
+    input  logic [               3:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic [APB_DATA_WIDTH-1:0] prdata,
+    output logic                      pready,
+    output logic                      pslverr,
+
+    // row manager 0
+    output axi_id_t                   m0_arid,
+    output address_t                  m0_araddr,
+    output logic    [            7:0] m0_arlen,
+    output logic    [            2:0] m0_arsize,
+    output logic    [            1:0] m0_arburst,
+    output logic    [            3:0] m0_arcache,
+    output logic    [            2:0] m0_arprot,
+    output logic                      m0_arvalid,
+    input  logic                      m0_arready,
+    input  axi_id_t                   m0_rid,
+    input  logic    [ROW_DATA_WIDTH-1:0] m0_rdata,
+    input  logic    [            1:0] m0_rresp,
+    input  logic                      m0_rlast,
+    input  logic                      m0_rvalid,
+    output logic                      m0_rready,
+
+    // row manager 1
+    output axi_id_t                   m1_arid,
+    output address_t                  m1_araddr,
+    output logic    [            7:0] m1_arlen,
+    output logic    [            2:0] m1_arsize,
+    output logic    [            1:0] m1_arburst,
+    output logic    [            3:0] m1_arcache,
+    output logic    [            2:0] m1_arprot,
+    output logic                      m1_arvalid,
+    input  logic                      m1_arready,
+    input  axi_id_t                   m1_rid,
+    input  logic    [ROW_DATA_WIDTH-1:0] m1_rdata,
+    input  logic    [            1:0] m1_rresp,
+    input  logic                      m1_rlast,
+    input  logic                      m1_rvalid,
+    output logic                      m1_rready,
+
+    // control manager
+    output axi_id_t                     mc_awid,
+    output address_t                    mc_awaddr,
+    output logic    [              7:0] mc_awlen,
+    output logic    [              2:0] mc_awsize,
+    output logic    [              1:0] mc_awburst,
+    output logic    [              3:0] mc_awcache,
+    output logic    [              2:0] mc_awprot,
+    output logic                        mc_awvalid,
+    input  logic                        mc_awready,
+    output logic    [CTL_DATA_WIDTH-1:0] mc_wdata,
+    output logic    [CTL_BEAT_BYTES-1:0] mc_wstrb,
+    output logic                        mc_wlast,
+    output logic                        mc_wvalid,
+    input  logic                        mc_wready,
+    input  axi_id_t                     mc_bid,
+    input  logic    [              1:0] mc_bresp,
+    input  logic                        mc_bvalid,
+    output logic                        mc_bready,
+    output axi_id_t                     mc_arid,
+    output address_t                    mc_araddr,
+    output logic    [              7:0] mc_arlen,
+    output logic    [              2:0] mc_arsize,
+    output logic    [              1:0] mc_arburst,
+    output logic    [              3:0] mc_arcache,
+    output logic    [              2:0] mc_arprot,
+    output logic                        mc_arvalid,
+    input  logic                        mc_arready,
+    input  axi_id_t                     mc_rid,
+    input  logic    [CTL_DATA_WIDTH-1:0] mc_rdata,
+    input  logic    [              1:0] mc_rresp,
+    input  logic                        mc_rlast,
+    input  logic                        mc_rvalid,
+    output logic                        mc_rready,
+
+    // interrupt
+    output logic irq,
+
+    // q-channel
+    input  logic qreqn,
+    output logic qacceptn,
+    output logic qdeny,
+    output logic qactive
+);
+
+  // interfaces between units
+  mk_ring_if ring ();
+  mk_abort_if abort_request ();
+  mk_table_if table_port ();
+  mk_job_if jobs ();
+  mk_job_event_if events_streamer ();
+  mk_job_event_if events_port0 ();
+  mk_job_event_if events_port1 ();
+  mk_job_event_if events_writer ();
+  mk_log_if log_engine ();
+  mk_log_if log_streamer ();
+  mk_log_if log_port0 ();
+  mk_log_if log_port1 ();
+  mk_log_if log_writer ();
+  mk_counter_if counters_port0 ();
+  mk_counter_if counters_port1 ();
+  mk_cache_control_if cache_control ();
+  mk_bag_if bags0 ();
+  mk_bag_if bags1 ();
+  mk_drain_if drain0 ();
+  mk_drain_if drain1 ();
+  mk_axi_read_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_read0 ();
+  mk_axi_read_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_read1 ();
+  mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) descriptor_read ();
+  mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) array_read ();
+  mk_axi_write_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) completion_write ();
+  mk_axi_write_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) output_write ();
+  mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) ctl_read ();
+  mk_axi_write_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) ctl_write ();
+
+  logic running;
+  logic apb_hold;
+  logic clock_gating_enable;
+  logic engine_outstanding;
+  logic engine_busy;
+  logic streamer_outstanding;
+  logic streamer_busy;
+  logic ctl_outstanding;
+  logic writer_outstanding;
+  logic writer_busy;
+  logic port0_busy;
+  logic port1_busy;
+  logic [POWER_UNITS-1:0] unit_busy;
+  logic [POWER_UNITS-1:0] unit_enable;
+  logic doorbell_pending;
+  logic axi_outstanding;
+
+  // register block
+  mk_regs regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .apb_hold(apb_hold),
+      .ring(ring),
+      .abort_request(abort_request),
+      .table_port(table_port),
+      .log_engine(log_engine),
+      .log_streamer(log_streamer),
+      .log_port0(log_port0),
+      .log_port1(log_port1),
+      .log_writer(log_writer),
+      .counters_port0(counters_port0),
+      .counters_port1(counters_port1),
+      .cache_control(cache_control),
+      .clock_gating_enable(clock_gating_enable),
+      .irq(irq)
+  );
+
+  // job engine
+  mk_job_engine job_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .ring(ring),
+      .abort_request(abort_request),
+      .table_port(table_port),
+      .jobs(jobs),
+      .events_streamer(events_streamer),
+      .events_port0(events_port0),
+      .events_port1(events_port1),
+      .events_writer(events_writer),
+      .descriptor_read(descriptor_read),
+      .completion_write(completion_write),
+      .log(log_engine),
+      .outstanding(engine_outstanding),
+      .busy(engine_busy)
+  );
+
+  // index streamer
+  mk_index_streamer index_streamer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jobs(jobs),
+      .array_read(array_read),
+      .port0(bags0),
+      .port1(bags1),
+      .events(events_streamer),
+      .log(log_streamer),
+      .outstanding(streamer_outstanding),
+      .busy(streamer_busy)
+  );
+
+  // control manager
+  mk_ctl_axi ctl_axi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .descriptor_read(descriptor_read),
+      .array_read(array_read),
+      .completion_write(completion_write),
+      .output_write(output_write),
+      .ctl_read(ctl_read),
+      .ctl_write(ctl_write),
+      .outstanding(ctl_outstanding)
+  );
+
+  // gather ports
+  mk_port #(
+      .PORT_INDEX(0)
+  ) port0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bags(bags0),
+      .jobs(jobs),
+      .axi(row_read0),
+      .drain(drain0),
+      .cache_control(cache_control),
+      .events(events_port0),
+      .log(log_port0),
+      .counters(counters_port0),
+      .busy(port0_busy)
+  );
+
+  mk_port #(
+      .PORT_INDEX(1)
+  ) port1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bags(bags1),
+      .jobs(jobs),
+      .axi(row_read1),
+      .drain(drain1),
+      .cache_control(cache_control),
+      .events(events_port1),
+      .log(log_port1),
+      .counters(counters_port1),
+      .busy(port1_busy)
+  );
+
+  // output writer
+  mk_out_writer out_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drain0(drain0),
+      .drain1(drain1),
+      .jobs(jobs),
+      .output_write(output_write),
+      .events(events_writer),
+      .log(log_writer),
+      .outstanding(writer_outstanding),
+      .busy(writer_busy)
+  );
+
+  // power controller
+  assign unit_busy[UNIT_JOB_ENGINE] = engine_busy;
+  assign unit_busy[UNIT_STREAMER] = streamer_busy;
+  assign unit_busy[UNIT_PORT0] = port0_busy;
+  assign unit_busy[UNIT_PORT1] = port1_busy;
+  assign unit_busy[UNIT_WRITER] = writer_busy;
+  assign unit_busy[UNIT_CACHE] = 1'b0;
+  assign doorbell_pending = ring.submit_tail != ring.submit_head;
+  assign axi_outstanding = engine_outstanding | streamer_outstanding | ctl_outstanding
+      | writer_outstanding | port0_busy | port1_busy;
+
+  mk_power_ctrl power_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qreqn(qreqn),
+      .qacceptn(qacceptn),
+      .qdeny(qdeny),
+      .qactive(qactive),
+      .psel(psel),
+      .unit_busy(unit_busy),
+      .jobs_active(|jobs.active),
+      .axi_outstanding(axi_outstanding),
+      .doorbell_pending(doorbell_pending),
+      .clock_gating_enable(clock_gating_enable),
+      .unit_enable(unit_enable),
+      .running(running),
+      .apb_hold(apb_hold)
+  );
+
+  // cache not yet built: no lookups, no ways change
+  assign cache_control.way_change_busy = 1'b0;
+
+  // pins to interfaces
+  assign m0_arid = row_read0.arid;
+  assign m0_araddr = row_read0.araddr;
+  assign m0_arlen = row_read0.arlen;
+  assign m0_arsize = row_read0.arsize;
+  assign m0_arburst = row_read0.arburst;
+  assign m0_arcache = 4'b0011;
+  assign m0_arprot = 3'b000;
+  assign m0_arvalid = row_read0.arvalid;
+  assign row_read0.arready = m0_arready;
+  assign row_read0.rid = m0_rid;
+  assign row_read0.rdata = m0_rdata;
+  assign row_read0.rresp = m0_rresp;
+  assign row_read0.rlast = m0_rlast;
+  assign row_read0.rvalid = m0_rvalid;
+  assign m0_rready = row_read0.rready;
+
+  assign m1_arid = row_read1.arid;
+  assign m1_araddr = row_read1.araddr;
+  assign m1_arlen = row_read1.arlen;
+  assign m1_arsize = row_read1.arsize;
+  assign m1_arburst = row_read1.arburst;
+  assign m1_arcache = 4'b0011;
+  assign m1_arprot = 3'b000;
+  assign m1_arvalid = row_read1.arvalid;
+  assign row_read1.arready = m1_arready;
+  assign row_read1.rid = m1_rid;
+  assign row_read1.rdata = m1_rdata;
+  assign row_read1.rresp = m1_rresp;
+  assign row_read1.rlast = m1_rlast;
+  assign row_read1.rvalid = m1_rvalid;
+  assign m1_rready = row_read1.rready;
+
+  assign mc_arid = ctl_read.arid;
+  assign mc_araddr = ctl_read.araddr;
+  assign mc_arlen = ctl_read.arlen;
+  assign mc_arsize = ctl_read.arsize;
+  assign mc_arburst = ctl_read.arburst;
+  assign mc_arcache = 4'b0011;
+  assign mc_arprot = 3'b000;
+  assign mc_arvalid = ctl_read.arvalid;
+  assign ctl_read.arready = mc_arready;
+  assign ctl_read.rid = mc_rid;
+  assign ctl_read.rdata = mc_rdata;
+  assign ctl_read.rresp = mc_rresp;
+  assign ctl_read.rlast = mc_rlast;
+  assign ctl_read.rvalid = mc_rvalid;
+  assign mc_rready = ctl_read.rready;
+
+  assign mc_awid = ctl_write.awid;
+  assign mc_awaddr = ctl_write.awaddr;
+  assign mc_awlen = ctl_write.awlen;
+  assign mc_awsize = ctl_write.awsize;
+  assign mc_awburst = ctl_write.awburst;
+  assign mc_awcache = 4'b0011;
+  assign mc_awprot = 3'b000;
+  assign mc_awvalid = ctl_write.awvalid;
+  assign ctl_write.awready = mc_awready;
+  assign mc_wdata = ctl_write.wdata;
+  assign mc_wstrb = ctl_write.wstrb;
+  assign mc_wlast = ctl_write.wlast;
+  assign mc_wvalid = ctl_write.wvalid;
+  assign ctl_write.wready = mc_wready;
+  assign ctl_write.bid = mc_bid;
+  assign ctl_write.bresp = mc_bresp;
+  assign ctl_write.bvalid = mc_bvalid;
+  assign mc_bready = ctl_write.bready;
+
+endmodule
