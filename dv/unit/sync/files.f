@@ -1,0 +1,1 @@
+rtl/lib/mk_sync_2ff.sv

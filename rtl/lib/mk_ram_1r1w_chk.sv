@@ -1,0 +1,39 @@
+module mk_ram_1r1w_chk #(
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned ADDRESS_WIDTH = DEPTH > 1 ? $clog2(DEPTH) : 1
+) (
+    input logic                     clk,
+    input logic                     read_enable,
+    input logic [ADDRESS_WIDTH-1:0] read_address,
+    input logic                     write_enable,
+    input logic [ADDRESS_WIDTH-1:0] write_address
+);
+
+  // the first edge samples state from before reset
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
+  read_write_collision :
+  assert property (@(posedge clk) disable iff (!armed)
+      !(read_enable && write_enable && read_address == write_address));
+
+  read_address_range :
+  assert property (@(posedge clk) disable iff (!armed) read_enable |-> 32'(read_address) < DEPTH);
+
+  write_address_range :
+  assert property (@(posedge clk) disable iff (!armed) write_enable |-> 32'(write_address) < DEPTH);
+
+endmodule
+
+bind mk_ram_1r1w mk_ram_1r1w_chk #(
+    .DEPTH(DEPTH)
+) u_mk_ram_1r1w_chk (
+    .clk(clk),
+    .read_enable(read_enable),
+    .read_address(read_address),
+    .write_enable(write_enable),
+    .write_address(write_address)
+);
