@@ -1,0 +1,799 @@
+module tb_row_addr;
+  import mk_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int PHASE_CYCLES = 400_000;
+  localparam int RESET_CYCLES = 4;
+  localparam int CREDITS = 8;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // design under test
+  mk_bag_if bags ();
+  mk_job_if jobs ();
+  mk_open_if open ();
+  mk_row_if row ();
+  mk_cache_control_if cache_control ();
+  mk_job_event_if events ();
+  logic coalesced;
+  logic busy;
+
+  mk_row_addr #(
+      .PORT_INDEX(0)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bags(bags),
+      .jobs(jobs),
+      .open(open),
+      .row(row),
+      .cache_control(cache_control),
+      .events(events),
+      .coalesced(coalesced),
+      .busy(busy)
+  );
+
+  assign cache_control.enable = 1'b0;
+  assign cache_control.way_enable = '1;
+  assign cache_control.invalidate = 1'b0;
+  assign jobs.start_valid = 1'b0;
+  assign jobs.start_slot = '0;
+  assign row.entry = '0;
+
+  // random numbers
+  longint unsigned rng;
+
+  function automatic int unsigned next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng[47:16];
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(next_random() % 100) < percent;
+  endfunction
+
+  // specification figures, written out here rather than taken from the package
+  function automatic int spec_row_bytes(int dim, int format);
+    case (format)
+      0: return 4 * dim;
+      1, 2: return 2 * dim;
+      3: return dim + 8;
+      default: return (dim + 1) / 2 + 4;
+    endcase
+  endfunction
+
+  function automatic int spec_words(int dim);
+    return (dim + 63) / 64;
+  endfunction
+
+  // stimulus and expectations
+  typedef struct {
+    int slot;
+    int number;
+    int count;
+    longint unsigned output_address;
+    int first_record;
+    int sent;
+    bit terminated;
+    bit header_taken;
+    bit dropped;
+    bit opened;
+    int base;
+    int rows_seen;
+    bit complete;
+  } bag_t;
+
+  typedef struct {
+    int bag;
+    int index;
+  } record_item_t;
+
+  bag_t bag_info[$];
+  index_record_t record_store[$];
+  int header_queue[$];
+  record_item_t record_queue[$];
+  int accepted_headers[$];
+
+  table_desc_t slot_table[JOB_SLOTS];
+  bit slot_aborted[JOB_SLOTS];
+  bit slot_live[JOB_SLOTS];
+  longint abort_cycle[JOB_SLOTS];
+
+  // phase knobs
+  int header_percent;
+  int record_percent;
+  int pair_percent;
+  int open_percent;
+  int row_percent;
+  int close_delay;
+  bit open_block;
+  bit check_queued;
+
+  // presentation registers of the streamer model
+  bit header_presenting;
+  int header_bag;
+  int record_lanes;
+  record_item_t record_item[2];
+
+  // accumulator model
+  int region_words[$];
+  int region_bag[$];
+  longint region_free_cycle[$];
+  int free_words;
+  int ring_head;
+  int base_bag[ACC_WORDS];
+  bit open_allow;
+  bit row_allow;
+
+  assign open.ready = open_allow && open.valid && free_words >= int'(open.bag.words);
+  assign open.base  = acc_word_t'(ring_head);
+  assign row.ready  = row_allow;
+
+  // counters
+  int expected_discards[JOB_SLOTS];
+  int observed_discards[JOB_SLOTS];
+  int records_accepted;
+  int rows_accepted;
+  int rows_total;
+  int opens_total;
+  int abort_markers;
+  int terminate_markers;
+  int zero_conversions;
+  int discards_total;
+  int rows_after_abort[JOB_SLOTS];
+  int claims_after_abort;
+  longint row_cycles[$];
+  acc_word_t row_bags[$];
+
+  function automatic index_record_t make_terminate();
+    index_record_t record;
+    record = '0;
+    record.last = 1'b1;
+    record.terminate = 1'b1;
+    record.weight = 32'h3F80_0000;
+    return record;
+  endfunction
+
+  function automatic index_record_t item_record(record_item_t item);
+    if (item.index < 0) return make_terminate();
+    return record_store[bag_info[item.bag].first_record+item.index];
+  endfunction
+
+  // a job of bags for one slot, appended to the stream in order
+  task automatic add_job(int slot, int bag_count, int min_rows, int max_rows, int big_percent,
+                         int empty_percent, int range_percent, bit small_dim);
+    table_desc_t table_desc;
+    int dim;
+    int row_size;
+    table_desc.format = row_format_e'(pick(0, 4));
+    dim = small_dim ? pick(8, 200) : (chance(50) ? pick(8, 256) : pick(8, MAX_DIM));
+    table_desc.dim = dim_t'(dim);
+    row_size = spec_row_bytes(dim, int'(table_desc.format));
+    table_desc.pitch = PITCH_WIDTH'(4 * pick((row_size + 3) / 4, (row_size + 3) / 4 + 64));
+    table_desc.base = {next_random(), next_random()} & 48'hFFFF_FFFF_FFFC;
+    table_desc.rows = '1;
+    table_desc.cacheable = chance(50);
+    slot_table[slot] = table_desc;
+    slot_aborted[slot] = 1'b0;
+    slot_live[slot] = 1'b1;
+
+    for (int b = 0; b < bag_count; b++) begin
+      bag_t bag;
+      int   count;
+      count = chance(empty_percent) ? 0 :
+          chance(big_percent) ? pick(500, 1500) : pick(min_rows, max_rows);
+      bag = '{
+          slot: slot,
+          number: b,
+          count: count,
+          output_address: {next_random(), next_random()} & 64'hFFFF_FFFF_FFFC,
+          first_record: record_store.size(),
+          sent: 0,
+          terminated: 0,
+          header_taken: 0,
+          dropped: 0,
+          opened: 0,
+          base: 0,
+          rows_seen: 0,
+          complete: 0
+      };
+      for (int r = 0; r < count; r++) begin
+        index_record_t record;
+        record.row = chance(50) ?
+            ROW_COUNT_WIDTH'(pick(0, 1000)) : {next_random(), next_random()} & 48'h0000_FFFF_FFFF;
+        record.weight = chance(50) ? 32'h3F80_0000 : next_random();
+        record.out_of_range = chance(range_percent);
+        record.last = r == count - 1;
+        record.terminate = 1'b0;
+        record_store.push_back(record);
+      end
+      header_queue.push_back(bag_info.size());
+      for (int r = 0; r < count; r++) begin
+        record_queue.push_back('{bag: bag_info.size(), index: r});
+      end
+      bag_info.push_back(bag);
+    end
+  endtask
+
+  // interleave the bags of several jobs as the streamer would when jobs overlap
+  task automatic shuffle_jobs();
+    int order[$];
+    int new_headers[$];
+    record_item_t new_records[$];
+    int per_slot[JOB_SLOTS][$];
+    foreach (header_queue[i]) per_slot[bag_info[header_queue[i]].slot].push_back(header_queue[i]);
+    while (1) begin
+      int candidates[$];
+      int slot;
+      for (int s = 0; s < JOB_SLOTS; s++) if (per_slot[s].size() != 0) candidates.push_back(s);
+      if (candidates.size() == 0) break;
+      slot = candidates[pick(0, candidates.size()-1)];
+      for (int n = pick(1, 4); n > 0 && per_slot[slot].size() != 0; n--) begin
+        order.push_back(per_slot[slot].pop_front());
+      end
+    end
+    foreach (order[i]) begin
+      new_headers.push_back(order[i]);
+      for (int r = 0; r < bag_info[order[i]].count; r++) begin
+        new_records.push_back('{bag: order[i], index: r});
+      end
+    end
+    header_queue = new_headers;
+    record_queue = new_records;
+  endtask
+
+  function automatic bit bag_started(int id);
+    if (bag_info[id].header_taken || bag_info[id].sent != 0) return 1'b1;
+    if (header_presenting && header_bag == id) return 1'b1;
+    for (int lane = 0; lane < record_lanes; lane++) begin
+      if (record_item[lane].bag == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the streamer stops an aborted job: started bags end with one terminate record
+  task automatic streamer_abort(int slot);
+    int new_headers[$];
+    record_item_t new_records[$];
+    bit ended[int];
+    foreach (header_queue[i]) begin
+      int id = header_queue[i];
+      if (bag_info[id].slot != slot || bag_started(id)) new_headers.push_back(id);
+      else bag_info[id].dropped = 1'b1;
+    end
+    foreach (record_queue[i]) begin
+      record_item_t item = record_queue[i];
+      if (bag_info[item.bag].slot != slot) begin
+        new_records.push_back(item);
+      end else if (bag_started(item.bag) && !ended.exists(item.bag)) begin
+        new_records.push_back('{bag: item.bag, index: -1});
+        ended[item.bag] = 1'b1;
+      end
+    end
+    header_queue = new_headers;
+    record_queue = new_records;
+  endtask
+
+  function automatic bit stream_idle();
+    return header_queue.size() == 0 && record_queue.size() == 0 && !header_presenting &&
+        record_lanes == 0;
+  endfunction
+
+  // streamer, accumulator and reorder buffer models
+  bit launch_in_reset;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < JOB_SLOTS; s++) jobs.aborted[s] <= slot_aborted[s];
+
+    if (rst_n) begin
+      // rows held in the port, bounded by the rows in the address pipeline
+      if (check_queued) begin
+        int outstanding;
+        outstanding = records_accepted - rows_accepted;
+        if (int'(bags.queued_rows) > outstanding ||
+            int'(bags.queued_rows) < outstanding - CREDITS) begin
+          $fatal(1, "queued_rows %0d with %0d records outstanding", bags.queued_rows, outstanding);
+        end
+      end
+
+      // abort injection
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (slot_live[s] && !slot_aborted[s] && abort_cycle[s] >= 0 && cycle >= abort_cycle[s]) begin
+          slot_aborted[s] = 1'b1;
+          streamer_abort(s);
+        end
+      end
+
+      if (bags.header_valid && bags.header_ready) begin
+        bag_info[header_bag].header_taken = 1'b1;
+        accepted_headers.push_back(header_bag);
+        header_presenting = 1'b0;
+      end
+
+      if (bags.record_valid[0] && bags.record_ready) begin
+        for (int lane = 0; lane < record_lanes; lane++) begin
+          if (record_item[lane].index < 0) bag_info[record_item[lane].bag].terminated = 1'b1;
+          else bag_info[record_item[lane].bag].sent++;
+        end
+        records_accepted += record_lanes;
+        record_lanes = 0;
+      end
+
+      if (open.valid && open.ready) check_open();
+      while (region_words.size() != 0 && region_free_cycle[0] >= 0 &&
+             region_free_cycle[0] <= cycle) begin
+        free_words += region_words.pop_front();
+        void'(region_bag.pop_front());
+        void'(region_free_cycle.pop_front());
+      end
+
+      if (row.valid && row.ready) check_row(row.request);
+
+      for (int s = 0; s < JOB_SLOTS; s++) observed_discards[s] += int'(events.bags_discarded[s]);
+    end
+
+    if (rst_n || launch_in_reset) begin
+      if (!header_presenting && header_queue.size() != 0 && chance(header_percent)) begin
+        header_bag = header_queue.pop_front();
+        header_presenting = 1'b1;
+      end
+      bags.header_valid <= header_presenting;
+      if (header_presenting) begin
+        bags.header.slot <= slot_t'(bag_info[header_bag].slot);
+        bags.header.number <= BAG_NUMBER_WIDTH'(bag_info[header_bag].number);
+        bags.header.count <= bag_count_t'(bag_info[header_bag].count);
+        bags.header.output_address <= address_t'(bag_info[header_bag].output_address);
+      end
+
+      if (record_lanes == 0 && record_queue.size() != 0 && chance(record_percent)) begin
+        record_lanes = (record_queue.size() >= 2 && chance(pair_percent)) ? 2 : 1;
+        for (int lane = 0; lane < record_lanes; lane++)
+        record_item[lane] = record_queue.pop_front();
+      end
+      bags.record_valid <= record_lanes == 2 ? 2'b11 : record_lanes == 1 ? 2'b01 : 2'b00;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane < record_lanes) bags.record[lane] <= item_record(record_item[lane]);
+      end
+
+      open_allow <= !open_block && chance(open_percent);
+      row_allow  <= chance(row_percent);
+    end else begin
+      bags.header_valid <= 1'b0;
+      bags.record_valid <= '0;
+      open_allow <= 1'b0;
+      row_allow <= 1'b0;
+    end
+  end
+
+  // a claim must be for the oldest header not discarded
+  task automatic check_open();
+    int id;
+    opens_total++;
+    if (accepted_headers.size() == 0) $fatal(1, "claim without a header");
+    id = accepted_headers.pop_front();
+    while (bag_info[id].slot != int'(open.bag.slot) ||
+           bag_info[id].number != int'(open.bag.number)) begin
+      if (!slot_aborted[bag_info[id].slot]) begin
+        $fatal(1, "bag %0d of slot %0d skipped without an abort", bag_info[id].number,
+               bag_info[id].slot);
+      end
+      expected_discards[bag_info[id].slot]++;
+      if (accepted_headers.size() == 0) $fatal(1, "claim for a bag never sent");
+      id = accepted_headers.pop_front();
+    end
+    if (open.bag.count != bag_count_t'(bag_info[id].count) ||
+        open.bag.output_address != address_t'(bag_info[id].output_address)) begin
+      $fatal(1, "claim fields differ for bag %0d", bag_info[id].number);
+    end
+    if (int'(open.bag.words) != (bag_info[id].count == 0 ? 0 : spec_words(
+            int'(slot_table[bag_info[id].slot].dim)
+        ))) begin
+      $fatal(1, "claim of %0d words for dim %0d", open.bag.words,
+             slot_table[bag_info[id].slot].dim);
+    end
+    if (slot_aborted[bag_info[id].slot]) claims_after_abort++;
+    bag_info[id].opened = 1'b1;
+    bag_info[id].base   = ring_head;
+    region_words.push_back(int'(open.bag.words));
+    region_bag.push_back(id);
+    if (bag_info[id].count == 0) begin
+      bag_info[id].complete = 1'b1;
+      region_free_cycle.push_back(cycle);
+    end else begin
+      region_free_cycle.push_back(-1);
+      base_bag[ring_head] = id;
+    end
+    free_words -= int'(open.bag.words);
+    ring_head = (ring_head + int'(open.bag.words)) % ACC_WORDS;
+  endtask
+
+  // checks one row request against the record it stands for
+  task automatic check_row(row_request_t request);
+    int id;
+    int position;
+    index_record_t record;
+    table_desc_t table_desc;
+    longint unsigned address;
+    id = base_bag[request.bag];
+    position = bag_info[id].rows_seen;
+    table_desc = slot_table[bag_info[id].slot];
+    rows_accepted++;
+    rows_total++;
+    row_cycles.push_back(cycle);
+    row_bags.push_back(request.bag);
+    if (!bag_info[id].opened || bag_info[id].complete) $fatal(1, "row for a closed bag");
+    if (int'(request.slot) != bag_info[id].slot) $fatal(1, "row slot %0d", request.slot);
+    if (request.first_row != (position == 0)) $fatal(1, "first_row wrong at row %0d", position);
+    if (request.leader_valid) $fatal(1, "leader_valid set");
+    if (request.marker) begin
+      if (!request.last_row) $fatal(1, "marker without last_row");
+      if (!slot_aborted[bag_info[id].slot] &&
+          !(bag_info[id].terminated && position == bag_info[id].sent)) begin
+        $fatal(1, "marker in bag %0d at row %0d with no abort or terminate", bag_info[id].number,
+               position);
+      end
+      if (bag_info[id].terminated && position == bag_info[id].sent) terminate_markers++;
+      else abort_markers++;
+      close_bag(id);
+      return;
+    end
+    if (position >= bag_info[id].sent) $fatal(1, "row %0d issued before its record", position);
+    record = record_store[bag_info[id].first_record+position];
+    if (request.last_row != record.last) $fatal(1, "last_row wrong at row %0d", position);
+    if (record.out_of_range && !request.zero) $fatal(1, "out-of-range row not zero");
+    if (!record.out_of_range && request.zero && !slot_aborted[bag_info[id].slot]) begin
+      $fatal(1, "zero row without a reason");
+    end
+    if (!record.out_of_range && request.zero) zero_conversions++;
+
+    // only rows already past the issue slots when the abort came may follow it, and the port
+    // sees the abort one cycle after this model
+    if (slot_aborted[bag_info[id].slot]) begin
+      rows_after_abort[bag_info[id].slot]++;
+      if (rows_after_abort[bag_info[id].slot] > CREDITS + 1) begin
+        $fatal(1, "%0d rows issued after the abort", rows_after_abort[bag_info[id].slot]);
+      end
+    end
+    address = (table_desc.base + longint'(record.row) * longint'(table_desc.pitch)) &
+        64'h0000_FFFF_FFFF_FFFF;
+    if (!request.zero && request.address != address_t'(address)) begin
+      $fatal(1, "address %h expected %h (row %0d pitch %0d)", request.address, address, record.row,
+             table_desc.pitch);
+    end
+    if (request.weight != record.weight) $fatal(1, "weight differs");
+    if (int'(request.bytes) != spec_row_bytes(int'(table_desc.dim), int'(table_desc.format))) begin
+      $fatal(1, "bytes %0d for dim %0d format %0d", request.bytes, table_desc.dim,
+             table_desc.format);
+    end
+    if (request.format != table_desc.format || request.cacheable != table_desc.cacheable) begin
+      $fatal(1, "format or cacheable differs");
+    end
+    bag_info[id].rows_seen++;
+    if (request.last_row) close_bag(id);
+  endtask
+
+  task automatic close_bag(int id);
+    bag_info[id].complete = 1'b1;
+    foreach (region_bag[i]) begin
+      if (region_bag[i] == id) region_free_cycle[i] = cycle + pick(0, close_delay);
+    end
+  endtask
+
+  task automatic clear_models();
+    @(negedge clk);
+    bag_info.delete();
+    record_store.delete();
+    header_queue.delete();
+    record_queue.delete();
+    accepted_headers.delete();
+    region_words.delete();
+    region_bag.delete();
+    region_free_cycle.delete();
+    row_cycles.delete();
+    row_bags.delete();
+    header_presenting = 1'b0;
+    record_lanes = 0;
+    free_words = ACC_WORDS;
+    ring_head = 0;
+    records_accepted = 0;
+    rows_accepted = 0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      expected_discards[s] = 0;
+      observed_discards[s] = 0;
+      slot_aborted[s] = 1'b0;
+      slot_live[s] = 1'b0;
+      abort_cycle[s] = -1;
+      rows_after_abort[s] = 0;
+    end
+  endtask
+
+  task automatic set_knobs(int header, int record, int pair, int open_chance, int row_chance,
+                           int delay);
+    header_percent = header;
+    record_percent = record;
+    pair_percent = pair;
+    open_percent = open_chance;
+    row_percent = row_chance;
+    close_delay = delay;
+  endtask
+
+  task automatic publish_jobs();
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      jobs.job[s] = '0;
+      jobs.job[s].table_desc = slot_table[s];
+      jobs.active[s] = slot_live[s];
+    end
+  endtask
+
+  // runs the stream to its end and settles every bag
+  task automatic finish_phase(string name);
+    longint start = cycle;
+    while (!(stream_idle() && !busy && accepted_headers_settled())) begin
+      @(posedge clk);
+      if (cycle - start > PHASE_CYCLES) begin
+        $fatal(1, "%s: no progress, %0d headers and %0d records left, busy %0b", name,
+               header_queue.size(), record_queue.size(), busy);
+      end
+    end
+    repeat (4) @(posedge clk);
+    foreach (accepted_headers[i]) begin
+      int id = accepted_headers[i];
+      if (!slot_aborted[bag_info[id].slot]) $fatal(1, "%s: bag never opened", name);
+      expected_discards[bag_info[id].slot]++;
+    end
+    accepted_headers.delete();
+    for (int s = 0; s < JOB_SLOTS; s++) discards_total += observed_discards[s];
+    foreach (bag_info[id]) begin
+      if (bag_info[id].opened && !bag_info[id].complete) $fatal(1, "%s: bag left open", name);
+      if (!slot_aborted[bag_info[id].slot] && !bag_info[id].complete) begin
+        $fatal(1, "%s: bag %0d of a live job not finished", name, bag_info[id].number);
+      end
+    end
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (observed_discards[s] != expected_discards[s]) begin
+        $fatal(1, "%s: slot %0d discarded %0d bags, expected %0d", name, s, observed_discards[s],
+               expected_discards[s]);
+      end
+    end
+    if (bags.queued_rows != '0) $fatal(1, "%s: queued_rows %0d at the end", name, bags.queued_rows);
+    $display("%s: %0d bags, %0d rows in %0d cycles", name, bag_info.size(), rows_accepted,
+             cycle - start);
+  endtask
+
+  // headers still waiting can only be those of aborted jobs, and only once the port is idle
+  function automatic bit accepted_headers_settled();
+    foreach (accepted_headers[i]) begin
+      if (!slot_aborted[bag_info[accepted_headers[i]].slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic reset_pulse(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_models();
+  endtask
+
+  // phases
+  task automatic phase_directed();
+    clear_models();
+    set_knobs(100, 100, 100, 100, 100, 4);
+    // bags of 0, 1, 2 and many rows, and one larger than the index buffer
+    begin
+      int counts[7] = '{0, 1, 2, 0, 100, 1200, 3};
+      table_desc_t table_desc;
+      table_desc.format = FORMAT_FP16;
+      table_desc.dim = 11'd128;
+      table_desc.pitch = 16'd256;
+      table_desc.base = 48'h1234_5678_9AB0;
+      table_desc.rows = '1;
+      table_desc.cacheable = 1'b1;
+      slot_table[0] = table_desc;
+      slot_live[0] = 1'b1;
+      foreach (counts[b]) begin
+        bag_t bag;
+        bag = '{
+            slot: 0,
+            number: b,
+            count: counts[b],
+            output_address: 64'(b * 256),
+            first_record: record_store.size(),
+            sent: 0,
+            terminated: 0,
+            header_taken: 0,
+            dropped: 0,
+            opened: 0,
+            base: 0,
+            rows_seen: 0,
+            complete: 0
+        };
+        for (int r = 0; r < counts[b]; r++) begin
+          index_record_t record;
+          record.row = ROW_COUNT_WIDTH'(r * 7 + b);
+          record.weight = 32'h3F80_0000;
+          record.out_of_range = r == 5;
+          record.last = r == counts[b] - 1;
+          record.terminate = 1'b0;
+          record_store.push_back(record);
+          record_queue.push_back('{bag: bag_info.size(), index: r});
+        end
+        header_queue.push_back(bag_info.size());
+        bag_info.push_back(bag);
+      end
+    end
+    publish_jobs();
+    check_queued = 1'b1;
+    finish_phase("directed");
+  endtask
+
+  // eight bags opened back to back issue in strict rotation, one row a cycle
+  task automatic phase_round_robin();
+    int first_complete;
+    clear_models();
+    set_knobs(100, 100, 100, 100, 100, 1000);
+    add_job(0, ISSUE_SLOTS, 40, 40, 0, 0, 0, 1'b1);
+    publish_jobs();
+    open_block   = 1'b1;
+    check_queued = 1'b1;
+    while (records_accepted != ISSUE_SLOTS * 40 || header_queue.size() != 0 || header_presenting) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    open_block = 1'b0;
+    finish_phase("round robin");
+    first_complete = 7 * 40;
+    for (int i = 0; i < first_complete; i++) begin
+      if (int'(row_bags[i]) != (i % ISSUE_SLOTS) * spec_words(int'(slot_table[0].dim))) begin
+        $fatal(1, "round robin: row %0d from bag base %0d", i, row_bags[i]);
+      end
+      if (i != 0 && row_cycles[i] != row_cycles[i-1] + 1) begin
+        $fatal(1, "round robin: gap of %0d cycles before row %0d", row_cycles[i] - row_cycles[i-1],
+               i);
+      end
+    end
+  endtask
+
+  // several jobs with random sizes and backpressure on every side
+  task automatic phase_random(string name, int aborts, int big);
+    clear_models();
+    set_knobs(pick(20, 100), pick(20, 100), pick(0, 100), pick(10, 100), pick(10, 100), pick(0, 60
+              ));
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (s == 0 || chance(75)) begin
+        add_job(s, pick(1, 60), 1, pick(1, 60), big, 15, 10, 1'b0);
+      end
+    end
+    shuffle_jobs();
+    publish_jobs();
+    for (int a = 0; a < aborts; a++) begin
+      int s = pick(0, JOB_SLOTS - 1);
+      if (slot_live[s]) abort_cycle[s] = cycle + pick(0, big != 0 ? 8000 : 3000);
+    end
+    check_queued = aborts == 0;
+    finish_phase(name);
+  endtask
+
+  // terminate records from the streamer with no abort seen by the port
+  task automatic phase_terminate();
+    clear_models();
+    set_knobs(pick(30, 100), pick(30, 100), 50, pick(30, 100), pick(30, 100), 10);
+    add_job(1, 30, 1, 20, 0, 10, 5, 1'b1);
+    publish_jobs();
+    foreach (bag_info[id]) begin
+      if (bag_info[id].count != 0 && chance(40)) begin
+        record_item_t kept[$];
+        int cut = pick(0, bag_info[id].count - 1);
+        foreach (record_queue[i]) begin
+          if (record_queue[i].bag != id) kept.push_back(record_queue[i]);
+          else if (record_queue[i].index < cut) kept.push_back(record_queue[i]);
+          else if (record_queue[i].index == cut) kept.push_back('{bag: id, index: -1});
+        end
+        record_queue = kept;
+      end
+    end
+    check_queued = 1'b1;
+    finish_phase("terminate");
+  endtask
+
+  // a claim raised before the abort stays up, and its bag then ends with a marker row
+  task automatic phase_held_claim(bit empty_first);
+    int held_before;
+    clear_models();
+    set_knobs(100, 100, 50, 100, 100, 5);
+    add_job(1, 6, 3, 12, 0, 0, 0, 1'b1);
+    if (empty_first) begin
+      bag_info[0].count = 0;
+      begin
+        record_item_t kept[$];
+        foreach (record_queue[i]) if (record_queue[i].bag != 0) kept.push_back(record_queue[i]);
+        record_queue = kept;
+      end
+    end
+    publish_jobs();
+    open_block   = 1'b1;
+    check_queued = 1'b0;
+    while (!open.valid) @(posedge clk);
+    held_before = claims_after_abort;
+    abort_cycle[1] = cycle;
+    repeat (20) @(posedge clk);
+    open_block = 1'b0;
+    finish_phase(empty_first ? "held empty claim" : "held claim");
+    if (claims_after_abort != held_before + 1) $fatal(1, "held claim was withdrawn");
+  endtask
+
+  // reset in the middle of traffic, then traffic from the first cycle after reset
+  task automatic phase_reset();
+    clear_models();
+    set_knobs(80, 80, 50, 60, 60, 10);
+    add_job(2, 40, 1, 40, 0, 10, 5, 1'b0);
+    publish_jobs();
+    check_queued = 1'b0;
+    repeat (pick(50, 400)) @(posedge clk);
+    reset_pulse(RESET_CYCLES);
+    set_knobs(100, 100, 100, 100, 100, 5);
+    add_job(3, 20, 1, 30, 0, 10, 5, 1'b1);
+    publish_jobs();
+    launch_in_reset = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    launch_in_reset = 1'b0;
+    rst_n = 1'b1;
+    if (busy) $fatal(1, "busy after reset");
+    check_queued = 1'b1;
+    finish_phase("after reset");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed) * 64'h1000_0000_01B3;
+    void'(next_random());
+    open_block = 1'b0;
+    check_queued = 1'b0;
+    launch_in_reset = 1'b0;
+    rst_n = 1'b0;
+    for (int s = 0; s < JOB_SLOTS; s++) abort_cycle[s] = -1;
+    reset_pulse(RESET_CYCLES);
+    publish_jobs();
+    rst_n = 1'b1;
+
+    phase_directed();
+    phase_round_robin();
+    for (int i = 0; i < 6; i++) phase_random($sformatf("random %0d", i), 0, i == 5 ? 3 : 0);
+    phase_terminate();
+    for (int i = 0; i < 16; i++) phase_random($sformatf("abort %0d", i), pick(1, 3), 0);
+    for (int i = 0; i < 4; i++) phase_random($sformatf("abort large %0d", i), pick(1, 3), 30);
+    phase_held_claim(1'b0);
+    phase_held_claim(1'b1);
+    phase_reset();
+    for (int i = 0; i < 3; i++) phase_random($sformatf("final %0d", i), 0, 0);
+
+    $display("rows %0d, claims %0d, markers %0d after abort and %0d after terminate", rows_total,
+             opens_total, abort_markers, terminate_markers);
+    $display("rows not read after abort %0d, bags discarded before opening %0d", zero_conversions,
+             discards_total);
+    $display("claims held through an abort %0d", claims_after_abort);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
