@@ -10,6 +10,7 @@ interface mk_abort_if;
 
   // held aborts for jobs not yet fetched
   logic held_full;
+  logic [$clog2(HELD_ABORTS+1)-1:0] held_count;
 
   modport regs(
       output valid,
@@ -17,7 +18,8 @@ interface mk_abort_if;
       output seq,
       input ready,
       input result,
-      input held_full
+      input held_full,
+      input held_count
   );
 
   modport engine(
@@ -26,7 +28,8 @@ interface mk_abort_if;
       input seq,
       output ready,
       output result,
-      output held_full
+      output held_full,
+      output held_count
   );
 
 endinterface

@@ -1,0 +1,181 @@
+module mk_job_engine_chk
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // control manager
+    input logic arvalid,
+    input logic arready,
+    input address_t araddr,
+    input logic rvalid,
+    input logic rready,
+    input logic awvalid,
+    input logic awready,
+    input address_t awaddr,
+    input logic wvalid,
+    input logic wready,
+    input logic [CTL_DATA_WIDTH-1:0] wdata,
+    input logic bvalid,
+    input logic [1:0] reads_outstanding,
+    input logic [2:0] writes_outstanding,
+
+    // slots
+    input logic start_valid,
+    input logic start_ready,
+    input slot_t start_slot,
+    input logic [JOB_SLOTS-1:0] active,
+    input logic [JOB_SLOTS-1:0] aborted,
+    input job_t slot_job[JOB_SLOTS],
+
+    // aborts and records
+    input logic abort_valid,
+    input logic abort_ready,
+    input logic [HELD_ABORTS-1:0] held_valid,
+    input seq_t held_seq[HELD_ABORTS],
+    input logic retire_write,
+    input logic [32:0] retire_distance,
+    input logic [32:0] complete_size,
+    input seq_t retire_seq,
+    input seq_t check_seq,
+    input seq_t head_seq,
+    input seq_t fetch_seq,
+    input logic ring_log_valid,
+    input logic retire_log_valid,
+    input logic log_pending_valid
+);
+
+  // axi channels
+  read_address_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ));
+
+  write_address_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ));
+
+  write_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ));
+
+  read_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready
+      |-> reads_outstanding != '0);
+
+  write_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_outstanding != '0);
+
+  reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 2'd2);
+
+  // job start
+  start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> start_valid
+      && $stable(
+      start_slot
+  ));
+
+  start_of_active_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> active[start_slot]);
+
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot
+    // compared with a registered copy because $stable misjudges this wide struct in Verilator
+    job_t job;
+    job_t job_before;
+    logic active_before;
+
+    assign job = slot_job[slot];
+
+    always_ff @(posedge clk) begin
+      job_before <= job;
+      active_before <= active[slot];
+    end
+
+    aborted_only_active :
+    assert property (@(posedge clk) disable iff (!rst_n) aborted[slot] |-> active[slot]);
+
+    aborted_until_free :
+    assert property (@(posedge clk) disable iff (!rst_n) aborted[slot] |=> aborted[slot]
+        || !active[slot]);
+
+    job_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && active_before
+        |-> job == job_before);
+
+    for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_other
+      distinct_jobs :
+      assert property (@(posedge clk) disable iff (!rst_n) active[slot] && active[other]
+          |-> slot_job[slot].seq != slot_job[other].seq);
+    end
+  end
+
+  // aborts
+  abort_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_ready |-> abort_valid);
+
+  for (genvar held = 0; held < HELD_ABORTS; held++) begin : g_held
+    for (genvar other = held + 1; other < HELD_ABORTS; other++) begin : g_other
+      held_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) held_valid[held] && held_valid[other]
+          |-> held_seq[held] != held_seq[other]);
+    end
+  end
+
+  // ring order
+  pointers_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) check_seq - retire_seq
+      <= fetch_seq - retire_seq && head_seq - retire_seq <= fetch_seq - retire_seq
+      && fetch_seq - retire_seq <= 32'd8);
+
+  record_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_write
+      |-> retire_distance < complete_size);
+
+  // log
+  log_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !(log_pending_valid && ring_log_valid
+      && retire_log_valid));
+
+endmodule
+
+bind mk_job_engine mk_job_engine_chk job_engine_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arvalid(descriptor_read.arvalid),
+    .arready(descriptor_read.arready),
+    .araddr(descriptor_read.araddr),
+    .rvalid(descriptor_read.rvalid),
+    .rready(descriptor_read.rready),
+    .awvalid(completion_write.awvalid),
+    .awready(completion_write.awready),
+    .awaddr(completion_write.awaddr),
+    .wvalid(completion_write.wvalid),
+    .wready(completion_write.wready),
+    .wdata(completion_write.wdata),
+    .bvalid(completion_write.bvalid),
+    .reads_outstanding(reads_outstanding),
+    .writes_outstanding(writes_outstanding),
+    .start_valid(jobs.start_valid),
+    .start_ready(jobs.start_ready),
+    .start_slot(jobs.start_slot),
+    .active(jobs.active),
+    .aborted(jobs.aborted),
+    .slot_job(slot_job),
+    .abort_valid(abort_request.valid),
+    .abort_ready(abort_request.ready),
+    .held_valid(held_valid),
+    .held_seq(held_seq),
+    .retire_write(retire_write),
+    .retire_distance(retire_distance),
+    .complete_size(complete_size),
+    .retire_seq(retire_seq),
+    .check_seq(check_seq),
+    .head_seq(head_seq),
+    .fetch_seq(fetch_seq),
+    .ring_log_valid(ring_log_valid),
+    .retire_log_valid(retire_log_valid),
+    .log_pending_valid(log_pending_valid)
+);

@@ -1,0 +1,78 @@
+module mk_regs_chk
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic abort_valid,
+    input logic abort_queue,
+    input seq_t abort_seq,
+    input logic abort_ready,
+    input logic table_request_valid,
+    input logic table_request_ready,
+    input logic table_response_valid,
+    input logic table_write_enable,
+    input logic table_enable,
+    input logic [$clog2(ERROR_LOG_DEPTH+1)-1:0] log_count
+);
+
+  // apb
+  reset_holds_pready :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  // abort handshake
+  abort_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid && !abort_ready |=> abort_valid
+      && $stable(
+      abort_queue
+  ) && $stable(
+      abort_seq
+  ));
+
+  abort_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_ready |-> abort_valid);
+
+  abort_single :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid && abort_ready |=> !abort_valid);
+
+  // table ram, snapshot reads first
+  snapshot_first :
+  assert property (@(posedge clk) disable iff (!rst_n) table_request_valid
+      |-> table_enable && !table_write_enable);
+
+  snapshot_response :
+  assert property (@(posedge clk) disable iff (!rst_n) table_request_valid && table_request_ready
+      |=> table_response_valid);
+
+  snapshot_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) table_response_valid
+      |-> $past(table_request_valid && table_request_ready));
+
+  // log
+  log_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(log_count) <= ERROR_LOG_DEPTH);
+
+endmodule
+
+bind mk_regs mk_regs_chk regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .abort_valid(abort_request.valid),
+    .abort_queue(abort_request.queue),
+    .abort_seq(abort_request.seq),
+    .abort_ready(abort_request.ready),
+    .table_request_valid(table_port.request_valid),
+    .table_request_ready(table_port.request_ready),
+    .table_response_valid(table_port.response_valid),
+    .table_write_enable(table_write_enable),
+    .table_enable(table_enable),
+    .log_count(log_count)
+);
