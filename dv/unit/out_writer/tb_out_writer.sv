@@ -1,0 +1,397 @@
+module tb_out_writer;
+  import mk_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int BAGS_PER_SLOT = 24;
+  localparam longint SLOT_REGION = 64'h10_0000;
+  localparam longint ERROR_ADDRESS = 64'h20_0000 + 64'h4000;
+
+  logic clk;
+  logic rst_n;
+  int   seed;
+  int   cycle;
+
+  mk_drain_if drain0 ();
+  mk_drain_if drain1 ();
+  mk_job_if jobs ();
+  mk_job_event_if events ();
+  mk_log_if log ();
+  mk_axi_write_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) axi ();
+  logic outstanding;
+  logic busy;
+
+  mk_out_writer dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drain0(drain0),
+      .drain1(drain1),
+      .jobs(jobs),
+      .output_write(axi),
+      .events(events),
+      .log(log),
+      .outstanding(outstanding),
+      .busy(busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // bag under test
+  typedef struct {
+    int slot;
+    int number;
+    int count;
+    longint address;
+    bit empty;
+    logic [31:0] values[];
+  } bag_t;
+
+  bag_t bags[2][$];
+  byte expected[longint];
+  bit written[longint];
+  int written_bags[JOB_SLOTS];
+  int discarded_bags[JOB_SLOTS];
+  int write_errors[JOB_SLOTS];
+  int aborted_slot_aw_after;
+  int abort_cycle;
+
+  // exact base_value integers in the output formats
+  function automatic logic [15:0] int_to_half(int value, bit bf16);
+    int magnitude;
+    int exponent;
+    logic [15:0] bits;
+    if (value == 0) return 16'h0000;
+    magnitude = value < 0 ? -value : value;
+    exponent  = 0;
+    while ((magnitude >> exponent) > 1) exponent++;
+    if (bf16) begin
+      bits = {value < 0, 8'(exponent + 127), 7'((magnitude << 7 >> exponent) & 32'h7f)};
+    end else begin
+      bits = {value < 0, 5'(exponent + 15), 10'((magnitude << 10 >> exponent) & 32'h3ff)};
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [31:0] int_to_single(int value);
+    int magnitude;
+    int exponent;
+    if (value == 0) return 32'h0;
+    magnitude = value < 0 ? -value : value;
+    exponent  = 0;
+    while ((magnitude >> exponent) > 1) exponent++;
+    return {
+      value < 0, 8'(exponent + 127), 23'((longint'(magnitude) << 23 >> exponent) & 32'h7fffff)
+    };
+  endfunction
+
+  task automatic make_bags();
+    int dim;
+    int stride;
+    int start;
+    int element_bytes;
+    int base_value;
+    logic [31:0] expected_bits;
+    logic [15:0] half;
+    bag_t bag;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      dim = 8 + 4 * $urandom_range(0, 60) + (slot == 1 ? 1 : 0);
+      jobs.job[slot] = '0;
+      jobs.job[slot].seq = 32'(100 + slot);
+      jobs.job[slot].table_desc.dim = dim_t'(slot == 2 ? 1024 : dim);
+      jobs.job[slot].output_format = output_format_e'(slot % 3);
+      jobs.job[slot].pool = slot == 1 ? POOL_MEAN : POOL_SUM;
+    end
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      stride = 4 * $urandom_range(0, 40);
+      start  = 4 * $urandom_range(0, 7);
+      for (int number = 0; number < BAGS_PER_SLOT; number++) begin
+        dim = int'(jobs.job[slot].table_desc.dim);
+        element_bytes = jobs.job[slot].output_format == OUTPUT_FP32 ? 4 : 2;
+        bag.slot = slot;
+        bag.number = number;
+        bag.empty = $urandom_range(0, 9) == 0;
+        bag.count = bag.empty ? 0 : $urandom_range(1, 8);
+        bag.address = SLOT_REGION * (slot + 1) + start
+            + longint'(number) * (((dim * element_bytes + 3) / 4) * 4 + stride);
+        if (slot == 2 && number == 5) bag.address = ERROR_ADDRESS;
+        bag.values = new[((dim + 63) / 64) * 64];
+        for (int element = 0; element < bag.values.size(); element++) begin
+          base_value = int'($urandom_range(0, 400)) - 200;
+          if (jobs.job[slot].output_format == OUTPUT_FP32 && slot != 1) begin
+            bag.values[element] = $urandom();
+            expected_bits = bag.values[element];
+            if (expected_bits[30:23] == 8'hff && expected_bits[22:0] != 0)
+              expected_bits = 32'h7fc00000;
+          end else begin
+            bag.values[element] = int_to_single(base_value * (slot == 1 ? bag.count : 1));
+            expected_bits = int_to_single(base_value);
+          end
+          if (bag.empty) expected_bits = 32'h0;
+          if (element < dim) begin
+            if (element_bytes == 4) begin
+              for (int k = 0; k < 4; k++) expected[bag.address+4*element+k] = expected_bits[8*k+:8];
+            end else begin
+              half = int_to_half(bag.empty ? 0 : base_value,
+                                 jobs.job[slot].output_format == OUTPUT_BF16);
+              for (int k = 0; k < 2; k++) expected[bag.address+2*element+k] = half[8*k+:8];
+            end
+          end
+        end
+        if ($test$plusargs("trace"))
+          $display(
+              "bag slot %0d number %0d address %h dim %0d empty %0d v0 %h count %0d e0 %h%h",
+              slot,
+              number,
+              bag.address,
+              dim,
+              bag.empty,
+              bag.values[0],
+              bag.count,
+              expected[bag.address+1],
+              expected[bag.address]
+          );
+        bags[(slot+number)%2].push_back(bag);
+      end
+    end
+  endtask
+
+  // drain sources
+  task automatic drive_port(int port);
+    bag_t bag;
+    int words;
+    drain_bag_t header;
+    lane_data_t data;
+    while (bags[port].size() != 0) begin
+      bag = bags[port].pop_front();
+      words = bag.empty ? 0 : bag.values.size() / 64;
+      header.slot = slot_t'(bag.slot);
+      header.number = 32'(bag.number);
+      header.count = bag_count_t'(bag.count);
+      header.output_address = address_t'(bag.address);
+      header.words = 5'(words == 0 ? (jobs.job[bag.slot].table_desc.dim + 63) / 64 : words);
+      header.empty = bag.empty;
+      repeat ($urandom_range(
+          0, 3
+      )) begin
+        @(posedge clk);
+        #1;
+      end
+      if (port == 0) begin
+        drain0.bag = header;
+        drain0.bag_valid = 1'b1;
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!bag_fire[0]);
+        drain0.bag_valid = 1'b0;
+      end else begin
+        drain1.bag = header;
+        drain1.bag_valid = 1'b1;
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!bag_fire[1]);
+        drain1.bag_valid = 1'b0;
+      end
+      for (int word = 0; word < words; word++) begin
+        for (int lane = 0; lane < 64; lane++) data[lane] = bag.values[64*word+lane];
+        if (port == 0) begin
+          drain0.word = data;
+          drain0.word_last = word == words - 1;
+          drain0.word_valid = 1'b1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (!word_fire[0]);
+          drain0.word_valid = 1'b0;
+        end else begin
+          drain1.word = data;
+          drain1.word_last = word == words - 1;
+          drain1.word_valid = 1'b1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (!word_fire[1]);
+          drain1.word_valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // handshakes as sampled at the clock edge
+  logic [1:0] bag_fire;
+  logic [1:0] word_fire;
+
+  always @(posedge clk) begin
+    bag_fire  <= {drain1.bag_valid && drain1.bag_ready, drain0.bag_valid && drain0.bag_ready};
+    word_fire <= {drain1.word_valid && drain1.word_ready, drain0.word_valid && drain0.word_ready};
+  end
+
+  // write subordinate with random stalls, checking every strobed byte
+  typedef struct {
+    longint address;
+    int beats;
+    int id;
+  } burst_t;
+
+  burst_t aw_queue[$];
+  burst_t b_queue[$];
+  longint response_address[$];
+  longint b_address;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      axi.awready <= $urandom_range(0, 3) != 0;
+      axi.wready  <= $urandom_range(0, 3) != 0;
+      if (axi.awvalid && axi.awready) begin
+        burst_t burst;
+        burst.address = longint'(axi.awaddr);
+        burst.beats = int'(axi.awlen) + 1;
+        burst.id = int'(axi.awid);
+        if (axi.awsize != 3'd5 || axi.awburst != AXI_BURST_INCR) $fatal(1, "bad burst type");
+        if ((burst.address & 31) != 0) $fatal(1, "unaligned burst %h", burst.address);
+        if ((burst.address >> 12) != ((burst.address + 32 * burst.beats - 1) >> 12))
+          $fatal(1, "burst crosses 4 kb at %h", burst.address);
+        if (abort_cycle != 0 && cycle > abort_cycle + 2 && burst.address >= SLOT_REGION * 4
+            && burst.address < SLOT_REGION * 5)
+          aborted_slot_aw_after++;
+        if ($test$plusargs("trace"))
+          $display("%0d aw %h len %0d", cycle, burst.address, burst.beats);
+        aw_queue.push_back(burst);
+        response_address.push_back(burst.address);
+      end
+      if (axi.wvalid && axi.wready) begin
+        if (aw_queue.size() == 0) $fatal(1, "write data before its address");
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d w %h strb %h last %0d q %0d data %h",
+              cycle,
+              aw_queue[0].address,
+              axi.wstrb,
+              axi.wlast,
+              aw_queue.size(),
+              axi.wdata
+          );
+        for (int k = 0; k < 32; k++) begin
+          if (axi.wstrb[k]) begin
+            longint address;
+            address = aw_queue[0].address + k;
+            if (!expected.exists(address)) $fatal(1, "write outside the vectors at %h", address);
+            if (written.exists(address)) $fatal(1, "byte %h written twice", address);
+            if (axi.wdata[8*k+:8] !== expected[address])
+              $fatal(
+                  1, "byte %h: expected %h, seen %h", address, expected[address], axi.wdata[8*k+:8]
+              );
+            written[address] = 1'b1;
+          end
+        end
+        aw_queue[0].address += 32;
+        aw_queue[0].beats--;
+        if ((aw_queue[0].beats == 0) != axi.wlast) $fatal(1, "wlast misplaced");
+        if (aw_queue[0].beats == 0) begin
+          b_queue.push_back(aw_queue.pop_front());
+        end
+      end
+      if (axi.bvalid && axi.bready) begin
+        void'(b_queue.pop_front());
+        void'(response_address.pop_front());
+        axi.bvalid <= 1'b0;
+      end else if (!axi.bvalid && b_queue.size() != 0 && $urandom_range(0, 2) == 0) begin
+        b_address = response_address[0];
+        axi.bvalid <= 1'b1;
+        axi.bid <= axi_id_t'(b_queue[0].id);
+        axi.bresp <= b_address == ERROR_ADDRESS ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end else begin
+      axi.awready <= 1'b0;
+      axi.wready  <= 1'b0;
+      axi.bvalid  <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        written_bags[slot] += int'(events.bags_written[slot]);
+        discarded_bags[slot] += int'(events.bags_discarded[slot]);
+        write_errors[slot] += int'(events.write_error[slot]);
+        if (events.bags_sent[slot] != 0 || events.rows_flagged[slot] != 0)
+          $fatal(1, "foreign event");
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    drain0.bag_valid = 1'b0;
+    drain0.word_valid = 1'b0;
+    drain1.bag_valid = 1'b0;
+    drain1.word_valid = 1'b0;
+    jobs.active = '1;
+    jobs.aborted = '0;
+    jobs.start_valid = 1'b0;
+    abort_cycle = 0;
+    aborted_slot_aw_after = 0;
+    make_bags();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      drive_port(0);
+      drive_port(1);
+      begin
+        repeat (2000) @(posedge clk);
+        jobs.aborted[3] <= 1'b1;
+        abort_cycle = cycle;
+      end
+    join
+    wait (!busy);
+    repeat (20) @(posedge clk);
+    for (int slot = 0; slot < 3; slot++) begin
+      if (written_bags[slot] != BAGS_PER_SLOT || discarded_bags[slot] != 0)
+        $fatal(
+            1,
+            "slot %0d: %0d bags written, %0d discarded",
+            slot,
+            written_bags[slot],
+            discarded_bags[slot]
+        );
+    end
+    if (written_bags[3] + discarded_bags[3] != BAGS_PER_SLOT)
+      $fatal(1, "aborted slot: %0d written, %0d discarded", written_bags[3], discarded_bags[3]);
+    if (write_errors[2] == 0) $fatal(1, "write error not reported");
+    if (aborted_slot_aw_after != 0) $fatal(1, "write issued after the abort");
+    foreach (expected[address]) begin
+      if (!written.exists(address) && address < SLOT_REGION * 4)
+        $fatal(1, "byte %h never written", address);
+    end
+    $display("bags written %0d %0d %0d %0d, discarded %0d", written_bags[0], written_bags[1],
+             written_bags[2], written_bags[3], discarded_bags[3]);
+    $display("PASS");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display(
+          "bags left %0d %0d, busy %0d active %0d credits %0d outstanding %0d written %0d %0d %0d %0d",
+          bags[0].size(), bags[1].size(), busy, dut.bag_active, dut.credits_used, outstanding,
+          written_bags[0], written_bags[1], written_bags[2], written_bags[3]);
+      $display(
+          "flush %0d loaded %0d words_left %0d elements_left %0d word_valid %0d port %0d slice %0d fmt %0d",
+          dut.flush_pending, dut.word_loaded, dut.words_left, dut.elements_left, dut.word_valid,
+          dut.bag_port, dut.slice, dut.bag_format);
+      $display(
+          "axi burst_valid %0d beats %0d drop %0d count %0d aw_pending %0d responses %0d loaded %0d beats_left %0d fifo %0d",
+          dut.axi_side.burst_valid, dut.axi_side.burst_head.beats, dut.axi_side.burst_head.drop,
+          dut.axi_side.beat_count, dut.axi_side.aw_pending, dut.axi_side.response_count,
+          dut.axi_side.bag_loaded, dut.axi_side.beats_left, dut.beat_fifo_valid);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule
