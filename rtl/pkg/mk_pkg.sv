@@ -184,7 +184,7 @@ package mk_pkg;
 
   // completion record, 32 bytes, word 0 in the low bits
   typedef struct packed {
-    logic [63:0] reserved;
+    logic [95:0] reserved;
     logic [31:0] bags_written;
     logic [31:0] flagged_rows;
     logic [31:0] tag;

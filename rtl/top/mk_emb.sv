@@ -157,6 +157,8 @@ module mk_emb
       .pready(pready),
       .pslverr(pslverr),
       .apb_hold(apb_hold),
+      .power_denied(qdeny),
+      .unit_clock_enable(unit_enable),
       .ring(ring),
       .abort_request(abort_request),
       .table_port(table_port),
@@ -273,7 +275,7 @@ module mk_emb
   assign unit_busy[UNIT_PORT1] = port1_busy;
   assign unit_busy[UNIT_WRITER] = writer_busy;
   assign unit_busy[UNIT_CACHE] = 1'b0;
-  assign doorbell_pending = ring.submit_tail != ring.submit_head;
+  assign doorbell_pending = ring.enable && ring.submit_tail != ring.submit_head;
   assign axi_outstanding = engine_outstanding | streamer_outstanding | ctl_outstanding
       | writer_outstanding | port0_busy | port1_busy;
 

@@ -1,0 +1,275 @@
+Malacky-EMB architecture
+========================
+
+Malacky-EMB runs on one clock around two identical gather ports. The job engine
+walks the descriptor ring and hands jobs to the index streamer, which turns the
+offset, index and weight arrays into bags and gives each bag whole to one port.
+A port turns the bag's indices into row reads, puts the returned rows back into
+issue order in its reorder buffer, dequantizes them and accumulates them into
+its accumulator SRAM. The output writer drains closed bags from both ports,
+divides, rounds, packs and writes them, and the job engine writes the job's
+completion record once every output write of the job has its response.
+
+.. code-block:: text
+
+                    APB4                         Q-Channel
+                     |                               |
+                 +---v----+                   +------v------+
+                 | mk_regs|<----------------->|mk_power_ctrl|
+                 +---+----+                   +-------------+
+                     | ring, aborts, tables
+                 +---v-----------+   descriptors, completions
+                 | mk_job_engine |<------------------+
+                 +---+-----------+                   |
+                     | job slots                +----+-------+
+             +-------v----------+   arrays     | mk_ctl_axi |<==> mc_* (256-bit AXI4)
+             | mk_index_streamer|<------------>+----+-------+
+             +---+----------+---+                   ^
+          bags   |          |   bags                | outputs
+       +---------v--+    +--v---------+      +------+--------+
+       | mk_port 0  |    | mk_port 1  |----->| mk_out_writer |
+       +-----+------+    +-----+------+----->+---------------+
+             |                 |
+          m0_* (512-bit)    m1_* (512-bit AXI4 read)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Register block
+     - ``mk_regs``
+     - APB4, control and status, ring registers and doorbells, table
+       descriptor RAM, aborts, interrupts, error log, counters, cache and power
+       control.
+   * - Job engine
+     - ``mk_job_engine``
+     - Descriptor fetch in ring order, checks, table snapshot, four job slots,
+       job accounting, completion records, aborts.
+   * - Control manager
+     - ``mk_ctl_axi``
+     - Arbitration of the descriptor, array, completion and output streams onto
+       the 256-bit manager.
+   * - Index streamer
+     - ``mk_index_streamer``
+     - Offset, index and weight fetch, bag forming at two indices a cycle,
+       bounds check, port choice.
+   * - Row address generator
+     - ``mk_row_addr``
+     - Index buffer, issue slots, accumulator claims, row address multiply,
+       coalescing window.
+   * - Read tracker and reorder buffer
+     - ``mk_rob``
+     - Entry and beat allocation, burst forming, 16 AXI IDs, beat buffer, tail
+       capture, in-order release, error marking.
+   * - Unpack and dequantize
+     - ``mk_unpack``
+     - Row alignment, format unpack, 64 dequantize lanes.
+   * - Reduction datapath
+     - ``mk_reduce``
+     - 64 FMA lanes, accumulator SRAM, hazard scoreboard, bag regions, drain.
+   * - Output writer
+     - ``mk_out_writer``
+     - Mean division, rounding to 16-bit formats, beat packing, AXI writes,
+       write responses per job.
+   * - Power controller
+     - ``mk_power_ctrl``
+     - Q-Channel, idle detection, unit clock enables.
+
+``mk_port`` groups the four per-port units. The top is ``mk_emb``. Units talk
+through the interfaces in ``rtl/if`` with modports, and the package
+``mk_pkg`` holds every width, record layout and register offset.
+
+Job flow
+--------
+
+The job engine fetches descriptors in ring order while the Q-Channel is
+running, checks them, copies the named table descriptor from the table RAM
+into a free job slot and starts the job at the index streamer. The slot table
+(``mk_job_if``) is visible to every unit, so records between units carry only
+the two-bit slot number. A slot stays active until its completion record is
+queued, and ``aborted`` marks a slot whose remaining work must be discarded.
+
+Job accounting runs on per-slot event counts (``mk_job_event_if``) from four
+sources. The streamer counts bag headers sent and signals the end of its
+stream. Each port counts bags discarded, and the writer counts bags whose
+writes have all been acknowledged. A job is finished when its stream has ended
+and the bags sent equal the bags discarded plus the bags written. Its
+completion record is then queued, which is the commit point for aborts, and
+records are written in ring order.
+
+Index streamer
+--------------
+
+The streamer reads the offset, index and weight arrays as three in-order
+streams on their own AXI IDs, with about 8 KB of reads in flight so that 264
+cycles of latency are covered at two indices a cycle. It forms bags from
+consecutive offsets, checks two indices a cycle against the table's row count
+and sends each bag whole to the port with fewer queued rows. A bag header
+carries the slot, bag number, index count and output address, computed by
+adding the stride once per bag. Empty bags are sent too.
+
+Gather port
+-----------
+
+Front end
+~~~~~~~~~
+
+The port buffers 512 index records, written two a cycle, and has eight issue
+slots. A non-empty bag enters an issue slot once it has claimed ceil(dim / 64)
+accumulator words (``mk_open_if``) and leaves it when its last row issues, so
+the next bag starts while older rows are still in flight. The scheduler issues
+one row a cycle, round-robin across the slots, and never reorders rows within a
+bag. The row address, base + index x pitch, comes from a three-stage 48 x 16
+multiply. The window compare stages follow, then the allocation stage, which
+takes a reorder-buffer entry and beat space for the row and stalls when either
+is short.
+
+Coalescing window
+~~~~~~~~~~~~~~~~~
+
+The window holds the 64 most recent leaders keyed by the exact row address and
+length, with each leader's reorder-buffer entry. A leader enters the window in
+its allocation cycle and leaves it when it is released to unpack. A match found
+in the compare stage is checked again in the allocation cycle against the
+leader's current state, and stands only if the leader is still allocated and
+not yet released. A follower's entry reads the leader's beats and tail, and
+the leader's beat space is freed only after its youngest follower is consumed.
+Invalidate-all clears both windows and cancels matches in the compare and
+allocation stages, so a job posted after a table update never follows a leader
+that returned the old contents.
+
+Reorder buffer
+~~~~~~~~~~~~~~
+
+Each port has 256 entries and a 512-beat (32 KB) beat buffer. An entry is
+allocated, then complete once every beat has arrived, then released to unpack
+in issue order, and consumed once unpack has taken its last beat. Entries and
+beat space are freed in issue order after consumption. Rows that are not read
+(out of range under the zero rule, and the marker rows that close a bag after
+an abort) take an entry with no beats.
+
+The tracker splits rows into bursts at 4 KB boundaries and sends each burst on
+one of 16 AXI IDs, at most 16 outstanding per ID, with a FIFO of bursts per ID
+because AXI keeps order within an ID. An R beat is written at its burst's base
+slot plus the beats received so far. The scale and bias of a quantized row are
+captured at the beat-buffer write port into a per-entry side table, so unpack
+has them with the first beat. An error response marks the entry's row as
+failed.
+
+Unpack and reduction
+~~~~~~~~~~~~~~~~~~~~
+
+Unpack reads a released row beat by beat, funnel-shifts at 4-byte granularity
+to the row start and forms steps of at most 64 data bytes. Element *e* goes to
+lane *e* mod 64 of accumulator word *e* / 64, so an FP32 step uses two of the
+eight lane groups and an FP16 step four. Lane groups with no element in a step
+are clock-gated and their operands held.
+
+The reduction datapath has 64 FMA lanes of five stages with the 24 x 24
+significand multiply across the first two. A step reads its accumulator word,
+computes ``fma(w, v, acc)`` (or the product and IEEE maximum for max pooling)
+and writes the word back under a lane-group mask. The first row of a bag uses
++0.0 instead of a read. A scoreboard holds a step whose word and lane groups
+overlap a write in flight.
+
+The accumulator of each port is 128 words of 64 FP32 lanes, tiled by lane group
+into eight 128 x 256-bit 1R1W memories, each with its own enables. Steps on
+different lane groups of one word touch different tiles, so no tile ever sees a
+read and a write of the same address in one cycle, which a 1R1W macro does not
+define. Words are claimed in bag order as a circular region and freed in that
+order. A bag that closes early is marked done and freed when the older regions
+are.
+
+Output writer
+-------------
+
+The writer takes closed bags from both ports, divides for mean with a pipelined
+digit-recurrence divider, rounds to the output format, packs 32-byte beats with
+byte strobes and writes them in bursts that never cross 4 KB. It counts write
+responses per bag and reports a bag once all its writes are acknowledged. An
+empty bag is written as zeros without an accumulator read.
+
+Power
+-----
+
+The power controller runs the Q-Channel handshake and accepts a quiescence
+request only with no job in a slot, nothing outstanding on any manager, no
+posted descriptor and ``psel`` low. ``qactive`` is driven from ``psel`` without
+a register, so an APB access raises it while the clock is stopped. Unit clock
+enables follow each unit's busy flag with a hold of 16 idle cycles.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - Row bandwidth
+     - 64 bytes a cycle per port, 51.2 GB/s for both at 400 MHz.
+   * - Reads in flight
+     - 256 entries and 512 beats per port.
+   * - Throughput case (FP16, dim 128, 4 beats a row, 200 to 264 cycles)
+     - 128 rows in flight per port, limited by beat space, against about 285
+       beats needed at 264 cycles.
+   * - Single-beat rows
+     - 256 entries cover about 256 of the 275 cycles an entry is held at 264
+       cycles of latency (about 93%).
+   * - FMA dependence
+     - A word may be read again 7 cycles after its last read, met by eight
+       issue slots at any row size.
+   * - Accumulator
+     - 128 words per port: 64 open bags at dim 128, 8 at dim 1,024.
+   * - Index supply
+     - Two indices a cycle, about 8 KB of array reads in flight.
+   * - Timing
+     - FMA in 5 stages, dequantize in 3, row multiply in 3, window compare in 2,
+       tag compare in 1 after the RAM, at 2.5 ns.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Per
+     - Size
+     - Ports
+   * - Beat buffer
+     - port
+     - 512 x 512 bits
+     - 1R1W
+   * - Accumulator
+     - port
+     - 8 tiles of 128 x 256 bits, bit mask
+     - 1R1W per tile
+   * - Index buffer
+     - port
+     - 512 records, two written a cycle
+     - 1R1W, two banks
+   * - Cache data
+     - shared
+     - 8 ways x 4 banks x 64 lines x 512 bits
+     - 1RW per bank
+   * - Cache tags
+     - shared
+     - 4 banks x 64 sets x 8 tags
+     - 1R1W per bank, bit mask
+   * - Table descriptors
+     - register block
+     - 1,024 entries
+     - 1RW
+
+RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
+model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
+with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
+Each way of the cache data is split into four banks selected by line address
+bits [7:6], like the tags, so the tag-bank arbitration between the ports also
+keeps two hits on one way in one cycle apart.

@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases came from a later reading
+of the plan and the requirements. Every finding was worked through a concrete
+case and the plan was fixed before the affected RTL was written. The table
+keeps each finding with its failing case, its severity, the fix and the test or
+run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Beat space counted free once an entry was complete. While a 64-beat FP32
+       row was still being unpacked, or a coalesced follower was far behind,
+       its slots went to a new row whose cache-hit data overwrote them.
+     - Data corruption
+     - Entries go allocated, complete, released, consumed. Beat space is freed
+       in order after consumption, and a leader's only after its youngest
+       follower is consumed.
+     - TESTS_DR1
+   * - DR2
+     - A window match resolved two stages before allocation was used after the
+       leader had been released and its entry reused, with allocation stalled
+       on a full beat buffer. An abort could also drop a matched leader.
+     - Data corruption, hang
+     - Leaders enter the window at allocation, and the match is checked again
+       in the allocation cycle against the leader's state (allocated, not
+       released). Otherwise the row is an ordinary read.
+     - TESTS_DR2
+   * - DR3
+     - Quantized rows that share a beat got another row's scale and bias (INT8
+       dim 8, pitch 16, bag [0, 1] coalesced row 1 onto row 0 with a beat key).
+       Tails from the cache, or split across a hit and a missed line, were
+       never captured.
+     - Wrong result
+     - The window key is the exact row address and length. Scale and bias are
+       captured at the beat-buffer write port from either source by byte
+       offset, and a follower uses its leader's tail.
+     - TESTS_DR3
+   * - DR4
+     - An aborted or empty bag never closed, so the in-order accumulator ring
+       stopped freeing and every later job on the port hung.
+     - Hang
+     - A bag closes on its last row, and an aborted bag is ended by a marker
+       row. Empty bags claim no words. Discarded bags free their words in
+       order without a drain.
+     - TESTS_DR4
+   * - DR5
+     - Abort had no commit point: an abort in the completion cycle wrote a
+       second completion, an abort of a posted job was lost, and a queue abort
+       against a doorbell had no outcome.
+     - Double completion, lost abort
+     - Abort by 32-bit sequence number. A job commits when its completion is
+       queued, later aborts are ignored and reported. An abort of an unfetched
+       job is held (four at most). A queue abort samples the producer count.
+     - TESTS_DR5
+   * - DR6
+     - No reset value of ``qacceptn`` was legal both when reset hit a running
+       and a stopped block, and a synchronizer reset low saw a request that was
+       never made.
+     - Protocol violation
+     - ``qreqn`` is low during reset, ``qacceptn``, ``qdeny`` and the
+       synchronizer reset low, and the block leaves reset stopped.
+     - TESTS_DR6
+   * - DR7
+     - Issue slots held until a bag closed left an idle gap of about one memory
+       latency after every eight bags: 83% data cycles at 264 cycles against
+       the 85% target.
+     - Missed target
+     - A bag leaves its issue slot when its last row issues, and open bags are
+       tracked by their accumulator regions.
+     - TESTS_DR7
+   * - DR8
+     - The cache tag RAM was oversubscribed: a fill read and then wrote the
+       single-port tags, so two missing lookups a cycle needed 1.5 tag
+       operations per bank and cycle.
+     - Missed bandwidth
+     - 1R1W tag banks, reservation of the victim with a pending bit at lookup
+       time, a fill writes only data, and no fill is dropped.
+     - TESTS_DR8
+   * - DR9
+     - About 2 KB of array reads in flight covered only 0.65 indices a cycle
+       with 64-bit indices and weights, and the port index buffer took one
+       record a cycle.
+     - Missed bandwidth (no target)
+     - About 8 KB of array reads in flight and two records a cycle into the
+       port index buffers.
+     - TESTS_DR9
+   * - DR10
+     - The budget claimed 512 cycles of latency cover, but single-beat rows
+       are covered for about 93% of 264 cycles by 256 entries.
+     - Wrong budget (no target)
+     - Budget corrected. The requirement of covering 200 cycles holds.
+     - TESTS_DR10
+   * - SR1
+     - A row that returned old data but waited behind a delayed read at the
+       reorder-buffer head stayed in the coalescing window while software
+       rewrote the row and invalidated the cache. A job posted after that
+       became its follower and pooled the old data, with the cache enabled or
+       not.
+     - Wrong result
+     - Invalidate-all also clears both windows and cancels matches in the
+       compare and allocation stages. Software must invalidate after a table
+       change even with the cache disabled.
+     - TESTS_SR1
+   * - SR2
+     - Two hits in different tag banks could hit the same way in one cycle, but
+       each way was one single-port memory, and a hit's data read never waits.
+     - Wrong result
+     - Each way's data is split into four banks selected by line address bits
+       [7:6], as the tags are, so the tag-bank arbitration also separates the
+       data reads.
+     - TESTS_SR2
+   * - SR3
+     - With the clock stopped after an accepted quiescence request, an APB
+       doorbell either completed without being captured or hung, because
+       ``qactive`` came from clocked logic.
+     - Lost access, hang
+     - ``qactive`` includes ``psel`` through combinational logic, ``pready`` is
+       held low while stopped, and a request is denied while ``psel`` is high.
+     - TESTS_SR3
+   * - SR4
+     - FP32 steps on different lane groups of one accumulator word read and
+       wrote the same 1R1W address in one cycle, which a macro does not
+       define even for masked bits.
+     - Wrong result on silicon
+     - The accumulator is tiled by lane group, each tile with its own enables,
+       and a checker asserts that no tile sees a same-address read and write.
+     - TESTS_SR4
+   * - SR5
+     - The number of aborts held for unfetched jobs was not defined, so a
+       second held abort could replace the first and its job ran.
+     - Lost abort
+     - Four held aborts. A fifth is rejected with ``pslverr`` and changes
+       nothing. Aborts of running jobs and of the queue are always taken.
+     - TESTS_SR5
