@@ -1,0 +1,343 @@
+module mk_index_streamer_former
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job at the bag sequencer
+    input  logic                            job_valid,
+    input  slot_t                           job_slot,
+    input  logic     [BAG_NUMBER_WIDTH-1:0] job_bags,
+    input  address_t                        job_output_base,
+    input  logic     [                31:0] job_output_stride,
+    output logic                            job_done,
+
+    // per-slot settings
+    input logic [JOB_SLOTS-1:0] weighted,
+    input logic [JOB_SLOTS-1:0] range_abort,
+    input logic [JOB_SLOTS-1:0] stop,
+
+    // bag counts
+    input  logic       count_valid,
+    input  bag_count_t count_value,
+    output logic       count_pop,
+
+    // indices and weights, oldest first
+    input  logic [1:0]       index_count,
+    input  logic [1:0][63:0] index_entry,
+    input  logic [1:0]       index_flag,
+    output logic [1:0]       index_pop,
+    input  logic [1:0]       weight_count,
+    input  logic [1:0][31:0] weight_entry,
+    output logic [1:0]       weight_pop,
+
+    mk_bag_if.streamer port0,
+    mk_bag_if.streamer port1,
+
+    // accounting and out-of-range reports
+    output logic  [JOB_SLOTS-1:0][1:0] bags_sent,
+    output logic  [JOB_SLOTS-1:0][1:0] rows_flagged,
+    input  logic                       log_free,
+    output logic                       range_valid,
+    output logic                       range_stop,
+    output slot_t                      range_slot,
+    output logic  [         63:0]      range_index,
+    output logic  [JOB_SLOTS-1:0]      holds
+);
+
+  localparam logic [31:0] WEIGHT_ONE = 32'h3F80_0000;
+  localparam int unsigned LOOKAHEAD_RECORDS = 4;
+
+  typedef struct packed {
+    slot_t slot;
+    logic port;
+    bag_count_t remaining;
+  } open_bag_t;
+
+  // port signals as arrays
+  logic [1:0] header_ready;
+  logic [1:0] record_ready;
+  logic [1:0][QUEUED_ROWS_WIDTH-1:0] queued_rows;
+
+  assign header_ready = {port1.header_ready, port0.header_ready};
+  assign record_ready = {port1.record_ready, port0.record_ready};
+  assign queued_rows  = {port1.queued_rows, port0.queued_rows};
+
+  logic [1:0] header_valid_q;
+  bag_header_t header_q[2];
+  logic [1:0][1:0] record_valid_q;
+  index_record_t record_q[2][2];
+  slot_t record_slot_q[2];
+
+  assign port0.header_valid = header_valid_q[0];
+  assign port0.header = header_q[0];
+  assign port0.record_valid = record_valid_q[0];
+  assign port0.record[0] = record_q[0][0];
+  assign port0.record[1] = record_q[0][1];
+  assign port1.header_valid = header_valid_q[1];
+  assign port1.header = header_q[1];
+  assign port1.record_valid = record_valid_q[1];
+  assign port1.record[0] = record_q[1][0];
+  assign port1.record[1] = record_q[1][1];
+
+  logic [1:0] header_accept;
+  logic [1:0] header_free;
+  logic [1:0] header_nonempty;
+
+  assign header_accept = header_valid_q & header_ready;
+  assign header_free = ~header_valid_q | header_ready;
+  assign header_nonempty[0] = header_valid_q[0] && header_q[0].count != '0;
+  assign header_nonempty[1] = header_valid_q[1] && header_q[1].count != '0;
+
+  // bags whose header is accepted and whose records are still to go
+  open_bag_t bags_q[2];
+  logic [1:0] bag_count_q;
+
+  // bag sequencer
+  logic sequence_loaded;
+  logic [BAG_NUMBER_WIDTH-1:0] sequence_number;
+  address_t sequence_address;
+  logic choice;
+  logic [2:0] window;
+  logic window_open;
+  logic header_load;
+
+  assign job_done = sequence_loaded && (stop[job_slot] || sequence_number == job_bags);
+  assign choice = queued_rows[1] < queued_rows[0];
+
+  // a non-empty header waits until the bag ahead of it has at most a couple of
+  // cycles of records left, so that queued_rows reflects that bag when the
+  // port is chosen
+  assign window = 3'(bag_count_q) + 3'(header_nonempty[0]) + 3'(header_nonempty[1]);
+  assign window_open = window == '0 || (window == 3'd1 && bag_count_q == 2'd1 &&
+      32'(bags_q[0].remaining) <= LOOKAHEAD_RECORDS);
+
+  assign header_load = sequence_loaded && !job_done && count_valid && header_free[choice] &&
+      (count_value == '0 || window_open);
+  assign count_pop = header_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sequence_loaded <= 1'b0;
+    else if (job_done) sequence_loaded <= 1'b0;
+    else if (job_valid) sequence_loaded <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!sequence_loaded) begin
+      sequence_number  <= '0;
+      sequence_address <= job_output_base;
+    end else if (header_load) begin
+      sequence_number  <= sequence_number + 1'b1;
+      sequence_address <= sequence_address + ADDR_WIDTH'(job_output_stride);
+    end
+  end
+
+  // header registers
+  for (genvar port = 0; port < 2; port++) begin : g_header
+    always_ff @(posedge clk) begin
+      if (!rst_n) header_valid_q[port] <= 1'b0;
+      else if (header_load && choice == 1'(port)) header_valid_q[port] <= 1'b1;
+      else if (header_ready[port]) header_valid_q[port] <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (header_load && choice == 1'(port)) begin
+        header_q[port] <= '{
+            slot: job_slot,
+            number: sequence_number,
+            count: count_value,
+            output_address: sequence_address
+        };
+      end
+    end
+  end
+
+  // records of the oldest open bag
+  open_bag_t current;
+  logic target;
+  logic target_free;
+  logic is_weighted;
+  logic [1:0] available;
+  logic [1:0] limit;
+
+  assign current = bags_q[0];
+  assign target = current.port;
+  assign target_free = record_valid_q[target] == 2'b00 || record_ready[target];
+  assign is_weighted = weighted[current.slot];
+  assign available = is_weighted && weight_count < index_count ? weight_count : index_count;
+
+  always_comb begin
+    limit = available;
+    if (current.remaining == bag_count_t'(1) && available == 2'd2) limit = 2'd1;
+  end
+
+  function automatic index_record_t make_record(logic [ROW_COUNT_WIDTH-1:0] row,
+                                                logic [31:0] weight, logic flagged, logic last);
+    return '{row: row, weight: weight, out_of_range: flagged, last: last, terminate: 1'b0};
+  endfunction
+
+  localparam index_record_t TERMINATE_RECORD = '{
+      row: '0,
+      weight: '0,
+      out_of_range: 1'b0,
+      last: 1'b1,
+      terminate: 1'b1
+  };
+
+  logic [1:0] load;
+  index_record_t lane0;
+  index_record_t lane1;
+  logic [1:0] take;
+  logic finished;
+  logic [1:0] flag_count;
+  logic [1:0][31:0] weights;
+
+  assign weights[0] = is_weighted ? weight_entry[0] : WEIGHT_ONE;
+  assign weights[1] = is_weighted ? weight_entry[1] : WEIGHT_ONE;
+
+  // one log entry a cycle, so two out-of-range indices go in separate cycles
+  always_comb begin
+    logic [1:0] count;
+    logic flag0;
+    logic flag1;
+
+    load = 2'b00;
+    lane0 = TERMINATE_RECORD;
+    lane1 = TERMINATE_RECORD;
+    take = 2'd0;
+    finished = 1'b0;
+    flag_count = 2'd0;
+    range_valid = 1'b0;
+    range_stop = 1'b0;
+    range_index = index_entry[0];
+
+    count = limit;
+    flag0 = count >= 2'd1 && index_flag[0];
+    flag1 = count == 2'd2 && index_flag[1];
+    if (flag0 && flag1) begin
+      count = 2'd1;
+      flag1 = 1'b0;
+    end
+    if ((flag0 || flag1) && !log_free) begin
+      count = flag0 ? 2'd0 : 2'd1;
+      flag0 = 1'b0;
+      flag1 = 1'b0;
+    end
+
+    if (bag_count_q != '0 && target_free) begin
+      if (stop[current.slot]) begin
+        load = 2'b01;
+        finished = 1'b1;
+      end else if (count != '0) begin
+        if (range_abort[current.slot] && (flag0 || flag1)) begin
+          range_valid = 1'b1;
+          range_stop = 1'b1;
+          finished = 1'b1;
+          if (flag0) begin
+            load = 2'b01;
+          end else begin
+            load = 2'b11;
+            lane0 = make_record(index_entry[0][ROW_COUNT_WIDTH-1:0], weights[0], 1'b0, 1'b0);
+            take = 2'd1;
+            range_index = index_entry[1];
+          end
+        end else begin
+          load = count == 2'd2 ? 2'b11 : 2'b01;
+          lane0 = make_record(
+            index_entry[0][ROW_COUNT_WIDTH-1:0],
+            weights[0],
+            flag0,
+            current.remaining == bag_count_t'(1)
+          );
+          lane1 = make_record(
+            index_entry[1][ROW_COUNT_WIDTH-1:0],
+            weights[1],
+            flag1,
+            current.remaining == bag_count_t'(2)
+          );
+          take = count;
+          finished = current.remaining == bag_count_t'(count);
+          range_valid = flag0 || flag1;
+          range_index = flag0 ? index_entry[0] : index_entry[1];
+          flag_count = 2'(flag0) + 2'(flag1);
+        end
+      end
+    end
+  end
+
+  assign range_slot = current.slot;
+  assign index_pop  = take;
+  assign weight_pop = is_weighted ? take : 2'd0;
+
+  // record registers
+  for (genvar port = 0; port < 2; port++) begin : g_record
+    logic load_here;
+
+    assign load_here = load != 2'b00 && target == 1'(port);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) record_valid_q[port] <= 2'b00;
+      else if (load_here) record_valid_q[port] <= load;
+      else if (record_ready[port]) record_valid_q[port] <= 2'b00;
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_here) begin
+        record_q[port][0]   <= lane0;
+        record_q[port][1]   <= lane1;
+        record_slot_q[port] <= current.slot;
+      end
+    end
+  end
+
+  // open bag queue
+  logic push;
+  open_bag_t pushed;
+
+  assign push = |(header_accept & header_nonempty);
+
+  always_comb begin
+    pushed = '{slot: header_q[0].slot, port: 1'b0, remaining: header_q[0].count};
+    if (header_accept[1] && header_nonempty[1]) begin
+      pushed = '{slot: header_q[1].slot, port: 1'b1, remaining: header_q[1].count};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bag_count_q <= '0;
+    else bag_count_q <= bag_count_q + 2'(push) - 2'(finished);
+  end
+
+  // a pushed bag lands behind the bags that stay
+  logic push_second;
+
+  assign push_second = finished ? bag_count_q == 2'd2 : bag_count_q != 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (finished) bags_q[0] <= bags_q[1];
+    else if (take != '0) bags_q[0].remaining <= current.remaining - bag_count_t'(take);
+    if (push) bags_q[push_second] <= pushed;
+  end
+
+  // accounting
+  always_comb begin
+    bags_sent = '0;
+    rows_flagged = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (header_accept[port]) bags_sent[header_q[port].slot] += 2'd1;
+    end
+    rows_flagged[current.slot] = flag_count;
+  end
+
+  // work of each slot still in this unit
+  always_comb begin
+    holds = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (header_valid_q[port]) holds[header_q[port].slot] = 1'b1;
+      if (record_valid_q[port] != 2'b00) holds[record_slot_q[port]] = 1'b1;
+    end
+    if (bag_count_q != '0) holds[bags_q[0].slot] = 1'b1;
+    if (bag_count_q == 2'd2) holds[bags_q[1].slot] = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,74 @@
+module mk_index_streamer_former_chk
+  import mk_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       header_load,
+    input slot_t                      job_slot,
+    input logic       [JOB_SLOTS-1:0] stop,
+    input logic       [          1:0] header_accept,
+    input logic       [          1:0] header_nonempty,
+    input logic       [          1:0] bag_count,
+    input logic                       push,
+    input logic                       finished,
+    input logic       [          1:0] take,
+    input logic       [          1:0] index_count,
+    input logic       [          1:0] weight_pop,
+    input logic       [          1:0] weight_count,
+    input logic                       count_pop,
+    input logic                       count_valid,
+    input bag_count_t                 remaining,
+    input logic       [          1:0] load
+);
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
+  no_header_of_stopped_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) header_load |-> !stop[job_slot]);
+
+  one_open_bag_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(header_accept[0] && header_nonempty[0] && header_accept[1] && header_nonempty[1]));
+
+  open_bags_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      bag_count <= 2'd2 && (!push || finished || bag_count < 2'd2));
+
+  finish_of_open_bag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      finished |-> bag_count != '0 && load != 2'b00);
+
+  entries_available :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      take <= index_count && weight_pop <= weight_count && (!count_pop || count_valid));
+
+  records_within_bag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      bag_count != '0 |-> remaining != '0 && bag_count_t'(take) <= remaining);
+
+endmodule
+
+bind mk_index_streamer_former mk_index_streamer_former_chk u_mk_index_streamer_former_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .header_load(header_load),
+    .job_slot(job_slot),
+    .stop(stop),
+    .header_accept(header_accept),
+    .header_nonempty(header_nonempty),
+    .bag_count(bag_count_q),
+    .push(push),
+    .finished(finished),
+    .take(take),
+    .index_count(index_count),
+    .weight_pop(weight_pop),
+    .weight_count(weight_count),
+    .count_pop(count_pop),
+    .count_valid(count_valid),
+    .remaining(current.remaining),
+    .load(load)
+);
