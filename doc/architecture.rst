@@ -175,7 +175,11 @@ significand multiply across the first two. A step reads its accumulator word,
 computes ``fma(w, v, acc)`` (or the product and IEEE maximum for max pooling)
 and writes the word back under a lane-group mask. The first row of a bag uses
 +0.0 instead of a read. A scoreboard holds a step whose word and lane groups
-overlap a write in flight.
+overlap a write in flight. A max step reads its word five cycles after it is accepted, so
+the old value meets the product at the write stage without a delay line for
+the read data. A sum step that would read the same tile in that cycle waits.
+Drain reads take a tile's read port when the drain output register is empty,
+holding steps for at most five cycles.
 
 The accumulator of each port is 128 words of 64 FP32 lanes, tiled by lane group
 into eight 128 x 256-bit 1R1W memories, each with its own enables. Steps on
@@ -262,6 +266,10 @@ Memories
      - shared
      - 4 banks x 64 sets x 8 tags
      - 1R1W per bank, bit mask
+   * - Index streamer buffers
+     - shared
+     - index 256 x 266 bits, weight 128 x 265 bits, bag counts 128 x 209 bits
+     - 1R1W each
    * - Table descriptors
      - register block
      - 1,024 entries

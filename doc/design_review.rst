@@ -25,7 +25,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Entries go allocated, complete, released, consumed. Beat space is freed
        in order after consumption, and a leader's only after its youngest
        follower is consumed.
-     - TESTS_DR1
+     - ``long_rows``, and the reorder-buffer checker that no beat slot is written while its entry is unconsumed, in every simulation. The coalescing half (``coalesce``) waits for the window and is a known failure.
    * - DR2
      - A window match resolved two stages before allocation was used after the
        leader had been released and its entry reused, with allocation stalled
@@ -34,7 +34,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Leaders enter the window at allocation, and the match is checked again
        in the allocation cycle against the leader's state (allocated, not
        released). Otherwise the row is an ordinary read.
-     - TESTS_DR2
+     - ``coalesce`` (known failure until the window is built) and the pipeline Murphi model (``make model``).
    * - DR3
      - Quantized rows that share a beat got another row's scale and bias (INT8
        dim 8, pitch 16, bag [0, 1] coalesced row 1 onto row 0 with a beat key).
@@ -44,7 +44,7 @@ run that covers it. A row whose test does not exist yet says so.
      - The window key is the exact row address and length. Scale and bias are
        captured at the beat-buffer write port from either source by byte
        offset, and a follower uses its leader's tail.
-     - TESTS_DR3
+     - Tails straddling beats in the reorder-buffer unit test and the INT8 and INT4 rows of ``formats``. ``cache_tails`` waits for the cache and is a known failure.
    * - DR4
      - An aborted or empty bag never closed, so the in-order accumulator ring
        stopped freeing and every later job on the port hung.
@@ -52,7 +52,7 @@ run that covers it. A row whose test does not exist yet says so.
      - A bag closes on its last row, and an aborted bag is ended by a marker
        row. Empty bags claim no words. Discarded bags free their words in
        order without a drain.
-     - TESTS_DR4
+     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``. DR4_STATUS
    * - DR5
      - Abort had no commit point: an abort in the completion cycle wrote a
        second completion, an abort of a posted job was lost, and a queue abort
@@ -61,7 +61,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Abort by 32-bit sequence number. A job commits when its completion is
        queued, later aborts are ignored and reported. An abort of an unfetched
        job is held (four at most). A queue abort samples the producer count.
-     - TESTS_DR5
+     - ``abort_unfetched``, ``abort_held_four``, ``abort_completed``, ``abort_queue`` and the job engine unit test, which sweeps an abort across the commit cycle. DR5_STATUS
    * - DR6
      - No reset value of ``qacceptn`` was legal both when reset hit a running
        and a stopped block, and a synchronizer reset low saw a request that was
@@ -69,7 +69,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Protocol violation
      - ``qreqn`` is low during reset, ``qacceptn``, ``qdeny`` and the
        synchronizer reset low, and the block leaves reset stopped.
-     - TESTS_DR6
+     - ``reset_running``, ``reset_stopped``, ``qchannel`` and the Q-Channel assertions of the power controller's checker.
    * - DR7
      - Issue slots held until a bag closed left an idle gap of about one memory
        latency after every eight bags: 83% data cycles at 264 cycles against
@@ -77,7 +77,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Missed target
      - A bag leaves its issue slot when its last row issues, and open bags are
        tracked by their accumulator regions.
-     - TESTS_DR7
+     - ``perf_fp16_d128`` at 200 to 264, 200 and 264 cycles.
    * - DR8
      - The cache tag RAM was oversubscribed: a fill read and then wrote the
        single-port tags, so two missing lookups a cycle needed 1.5 tag
@@ -85,7 +85,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Missed bandwidth
      - 1R1W tag banks, reservation of the victim with a pending bit at lookup
        time, a fill writes only data, and no fill is dropped.
-     - TESTS_DR8
+     - ``traffic_zipf`` and ``cache_results`` (known failures until the cache is built) and the pipeline Murphi model.
    * - DR9
      - About 2 KB of array reads in flight covered only 0.65 indices a cycle
        with 64-bit indices and weights, and the port index buffer took one
@@ -93,13 +93,13 @@ run that covers it. A row whose test does not exist yet says so.
      - Missed bandwidth (no target)
      - About 8 KB of array reads in flight and two records a cycle into the
        port index buffers.
-     - TESTS_DR9
+     - ``perf_single_beat`` runs, figures reported in the README.
    * - DR10
      - The budget claimed 512 cycles of latency cover, but single-beat rows
        are covered for about 93% of 264 cycles by 256 entries.
      - Wrong budget (no target)
      - Budget corrected. The requirement of covering 200 cycles holds.
-     - TESTS_DR10
+     - ``perf_single_beat`` at 200 and 264 cycles, figures reported in the README.
    * - SR1
      - A row that returned old data but waited behind a delayed read at the
        reorder-buffer head stayed in the coalescing window while software
@@ -110,7 +110,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Invalidate-all also clears both windows and cancels matches in the
        compare and allocation stages. Software must invalidate after a table
        change even with the cache disabled.
-     - TESTS_SR1
+     - ``invalidate_rewrite``, which passes trivially while the window is not built, and the read-protocol Murphi model.
    * - SR2
      - Two hits in different tag banks could hit the same way in one cycle, but
        each way was one single-port memory, and a hit's data read never waits.
@@ -118,7 +118,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Each way's data is split into four banks selected by line address bits
        [7:6], as the tags are, so the tag-bank arbitration also separates the
        data reads.
-     - TESTS_SR2
+     - ``cache_results``, a known failure until the cache is built.
    * - SR3
      - With the clock stopped after an accepted quiescence request, an APB
        doorbell either completed without being captured or hung, because
@@ -126,7 +126,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Lost access, hang
      - ``qactive`` includes ``psel`` through combinational logic, ``pready`` is
        held low while stopped, and a request is denied while ``psel`` is high.
-     - TESTS_SR3
+     - ``qchannel`` and ``reset_stopped``.
    * - SR4
      - FP32 steps on different lane groups of one accumulator word read and
        wrote the same 1R1W address in one cycle, which a macro does not
@@ -134,11 +134,11 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result on silicon
      - The accumulator is tiled by lane group, each tile with its own enables,
        and a checker asserts that no tile sees a same-address read and write.
-     - TESTS_SR4
+     - The reduction checker's assertion in every simulation and the reduction unit test. No top-level test can see it, because the behavioral RAM returns X on such a read.
    * - SR5
      - The number of aborts held for unfetched jobs was not defined, so a
        second held abort could replace the first and its job ran.
      - Lost abort
      - Four held aborts. A fifth is rejected with ``pslverr`` and changes
        nothing. Aborts of running jobs and of the queue are always taken.
-     - TESTS_SR5
+     - ``abort_held_four`` and the register and job engine unit tests.

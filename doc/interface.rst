@@ -252,8 +252,14 @@ the table RAM does not affect it. Software must not write a table descriptor
 that a posted job names before that job's completion record is written. If it
 does, the job uses the old or the new value of each 32-bit word.
 
-A job commits when its completion record is queued for writing. Its outputs
-are then all written and acknowledged.
+A job commits when it has finished and its own position in the completion
+ring has room, that is when (sequence number - ``CQ_HEAD``) mod 2^32 is below
+the completion ring size. Its outputs are then all written and acknowledged,
+its record is queued and its slot is freed. Jobs can commit out of sequence
+order, but records are written in sequence order. An invalid descriptor, a job
+of zero bags and a descriptor skipped by an abort commit when they leave the
+descriptor check. The block fetches at most two descriptors beyond the jobs in
+its slots.
 
 Register map
 ------------
@@ -283,8 +289,10 @@ no effect. ``pstrb`` selects the bytes written.
      - ``STATUS``
      - RO
      - Bit 0 ``BUSY`` (a job in a slot or a descriptor or completion transfer
-       in flight), bit 1 ``HALTED``, bit 2 ``STOPPED`` (Q-Channel), bit 3
-       ``HELD_FULL``, bit 4 ``WAY_CHANGE_BUSY``.
+       in flight), bit 1 ``HALTED``, bit 2 ``STOPPED`` (Q-Channel, never read
+       as 1 because APB is held while stopped), bit 3 ``HELD_FULL`` (four aborts
+       are held for jobs not yet fetched), bit 4
+       ``WAY_CHANGE_BUSY``.
    * - 0x0010
      - ``SQ_BASE_LO``
      - RW
@@ -296,7 +304,7 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0018
      - ``SQ_SIZE``
      - RW
-     - Log2 of the number of descriptors, 1 to 16.
+     - Log2 of the number of descriptors, 1 to 16. Reset 1.
    * - 0x001C
      - ``SQ_TAIL``
      - RW
@@ -316,7 +324,7 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0038
      - ``CQ_SIZE``
      - RW
-     - Log2 of the number of records, 1 to 16.
+     - Log2 of the number of records, 1 to 16. Reset 1.
    * - 0x003C
      - ``CQ_HEAD``
      - RW
@@ -341,7 +349,8 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0060
      - ``IRQ_STATUS``
      - RW1C
-     - Interrupt causes, one bit each, cleared by writing 1.
+     - Interrupt causes, one bit each, cleared by writing 1. A cause that is
+       set in the cycle of its clear stays set.
    * - 0x0064
      - ``IRQ_ENABLE``
      - RW
@@ -355,7 +364,8 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0074
      - ``LOG_ENTRY0``
      - RO
-     - Oldest entry: bits [3:0] code, bits [7:4] source.
+     - Oldest entry: bits [3:0] code, bits [7:4] source. The entry words read
+       as zero while the log is empty.
    * - 0x0078
      - ``LOG_ENTRY1``
      - RO
@@ -602,7 +612,7 @@ below without reading any array, when any check fails:
    * - 5 mode
      - The output format is 0 to 2 and the reserved control bits are zero.
 
-A job of zero bags reads nothing and completes with status OK.
+A valid job of zero bags reads nothing and completes with status OK. The checks come first, so an invalid job of zero bags completes with status INVALID.
 
 Arrays and bags
 ---------------
@@ -618,6 +628,9 @@ that bag. Bags before it may have been written.
 An index at or beyond the table's row count is out of range. Under the zero
 rule the row is not read, contributes +0.0 elements and is flagged. Under the
 abort rule the job is aborted with status INDEX_ERROR.
+
+Array addresses are computed modulo 2^48, so an array that runs past the top
+of the address space continues at address 0.
 
 The output vector of bag *b* is written at ``OUTPUT_BASE`` + *b* x
 ``OUTPUT_STRIDE``: dim elements of 4 bytes (FP32) or 2 bytes (FP16, BF16).
@@ -661,8 +674,8 @@ subnormal results kept.
 For a check against float64 arithmetic, the FP32 sum of *n* terms
 *t_i* = *w_i* x *v_i* differs from the exact sum by at most
 (*n* + 1) x 2^-24 x Σ|*t_i*| + *n* x 2^-149, the dequantized element adds
-2^-24 x |*v*| to each term's error, and a 16-bit output adds half a unit in its
-last place.
+2^-24 x |*w* x *v*| to each term's error, and a 16-bit output adds half a unit
+in its last place.
 
 Errors and aborts
 -----------------
@@ -705,11 +718,20 @@ is taken. Its reads already issued complete and their data is discarded. Its
 output writes already issued complete. Its completion record, with the status
 of the first cause, is written once its reads have drained and its issued
 writes have their responses, in sequence order with the other records. The
-output vectors of an aborted job are undefined.
+output vectors of an aborted job are undefined. A bag of the job that has
+closed but whose output write has not started when the abort is taken is not
+written.
 
 A halted queue fetches no descriptor and writes no completion record. Jobs in
-the slots run to their end. Software recovers by waiting for ``BUSY`` to fall,
-clearing ``RING_ENABLE`` and enabling the ring again.
+the slots run to their end and are dropped without records. Records already
+acknowledged stay counted in ``CQ_TAIL``. Software recovers by waiting for
+``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again.
+
+When several causes end one job in the same cycle, the status is the first
+of INDEX_ERROR, READ_ERROR, OFFSET_ERROR, ARRAY_ERROR and ABORTED. Otherwise
+the first cause seen decides. Every record with status ABORTED, INDEX_ERROR,
+READ_ERROR, OFFSET_ERROR or ARRAY_ERROR also adds a job-aborted entry to the
+error log.
 
 Software abort
 ~~~~~~~~~~~~~~
@@ -729,12 +751,16 @@ abort in one cycle, and the outcome is decided in that cycle:
        ABORTED when its turn comes, and its descriptor and arrays are not read
        (its record has ``TAG`` 0).
    * - Posted and not fetched, with four aborts held
-     - Rejected with ``pslverr``. Held aborts do not change.
+     - Rejected with ``pslverr``. Held aborts do not change. ``ABORT_STATUS``
+       reads 3. An abort of a sequence number that is already held answers
+       held.
    * - Committed (its record is queued or written), or not posted
      - Ignored. ``ABORT_STATUS`` reads 2 and ``ABORT_IGNORED`` is set.
 
 A job whose completion is queued in the same cycle as the abort is taken is
-committed, so the abort is ignored. ``ABORT_QUEUE`` takes the value of
+committed, so the abort is ignored. A descriptor that has been fetched but not
+yet checked is aborted too and completes with status ABORTED even when it is
+invalid. A queue abort always answers taken. ``ABORT_QUEUE`` takes the value of
 ``SQ_TAIL`` in the cycle it is taken. Every job fetched and not committed is
 aborted, and every descriptor from ``SQ_HEAD`` up to that value completes with
 status ABORTED in sequence order without being read. A doorbell written after
@@ -766,7 +792,8 @@ A completion record is 32 bytes.
      - Rows flagged under the zero rule.
    * - 0x10
      - ``BAGS_WRITTEN``
-     - Bags whose output vector was written.
+     - Bags whose output vector was written, including bags whose write got an
+       error response.
    * - 0x14
      - 
      - Zero.
@@ -829,7 +856,7 @@ different units in one cycle are logged in an unspecified order.
      - The bag number
    * - 4
      - Array read error
-     - The address of the burst
+     - The 32-byte aligned address of the burst, once per job
    * - 5
      - Invalid descriptor
      - The cause bits
@@ -844,6 +871,9 @@ different units in one cycle are logged in an unspecified order.
      - The address of the failed transfer
 
 Sources: 0 job engine, 1 index streamer, 2 port 0, 3 port 1, 4 output writer.
+Codes 1, 3 and 4 come from the index streamer, code 2 from the port that read
+the row, code 6 from the output writer, and codes 5, 7 and 8 from the job
+engine.
 
 Hot-row cache and coalescing
 ----------------------------

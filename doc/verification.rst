@@ -1,0 +1,431 @@
+Verification
+============
+
+The top level is verified by a C++ testbench around the Verilated ``mk_emb``.
+It holds a transaction-level reference model written from the interface
+specification, an AXI memory model behind the three managers, an APB4 driver, a
+Q-Channel driver and monitors on every port. Expected values always come from
+the model. The harness is built by ``make tb`` and every line of
+``dv/tb/tests.txt`` is one run of it, started by ``make test`` with random
+initial state (``+verilator+rand+reset+2``) and assertions on.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Function
+   * - Reference model (``dv/model``)
+     - Predicts, for each posted descriptor, the completion record, every
+       output vector, the error log entries and the row traffic. It covers
+       every row format, pooling mode, output format, index width, error rule
+       and descriptor check of the specification, whether or not the RTL has
+       them yet.
+   * - FP32 arithmetic (``dv/model/fp.cpp``)
+     - Fused multiply-add, dequantization, FP16 and BF16 widening and
+       narrowing, IEEE 754-2019 maximum and division, written with integer
+       arithmetic. It does not use the host's floating-point unit, so it is
+       independent of compiler flags and of the x87 unit.
+   * - Memory model (``dv/tb/axi.cpp``, ``dv/tb/memory.cpp``)
+     - Sparse memory whose unwritten bytes read as a hash of their address.
+       Two 512-bit read subordinates and one 256-bit read and write
+       subordinate, with a random latency per burst, out-of-order return
+       across IDs, interleaved beats across IDs, random ``arready``,
+       ``awready`` and ``wready``, gaps in ``rvalid`` and ``bvalid``, and
+       SLVERR or DECERR by address range. It counts the data cycles of each
+       row port.
+   * - APB4 driver
+     - Setup and access phases, wait states from ``pready``, ``pslverr``
+       capture, and transfers that complete in the background.
+   * - Q-Channel driver
+     - ``qreqn`` low in reset and raised after it, quiescence requests with
+       accept or deny, and release.
+   * - Environment (``dv/tb/env.cpp``)
+     - Programs the block, lays out tables, arrays and outputs, posts
+       descriptors, consumes completion records, drains the error log and
+       compares everything with the model.
+
+Latency profiles are chosen with ``+latency=NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Latency (cycles)
+     - Ready and valid
+   * - ``zero``
+     - 0
+     - always
+   * - ``fast``
+     - 0 to 4
+     - always
+   * - ``short`` (default)
+     - 1 to 20
+     - ready 70%, valid 80%
+   * - ``long``
+     - 200 to 264
+     - ready 80%, valid 90%
+   * - ``perf``
+     - 200 to 264
+     - always
+   * - ``lat200``, ``lat264``
+     - 200 or 264
+     - always
+
+``+verbose`` prints the programming, the jobs and the records, ``+show_bags``
+prints the indices of every bag, and ``+ready=P`` and ``+valid=P`` override the
+percentages, ``+target=P`` replaces
+the pass limit of a throughput test (0 only reports), and ``+watchdog=N``
+sets the number of cycles without an AXI transfer, while a job is pending,
+after which a test fails as a hang (default 20,000). In a build with
+``--trace``, ``+vcd=FILE`` writes a waveform of the idle stretch of ``idle``
+and of 2,000 busy cycles of a throughput test, for activity-based power.
+
+Checks
+------
+
+Every test runs these checks in every cycle. A failure ends the test with a
+message and a nonzero exit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Check
+   * - Row managers
+     - INCR, ``arsize`` 6, 64-byte aligned address, at most 64 beats, no 4 KB
+       crossing, ``arcache`` 0b0011, ``arprot`` 0, at most 256 bursts
+       outstanding and 16 per ID, ``arvalid`` held with a stable payload until
+       ``arready``.
+   * - Control manager reads
+     - As above with ``arsize`` 5 and 32-byte beats, at most 16 beats, IDs 0
+       to 3, descriptor reads inside the submission ring, and no read of the
+       arrays of a job aborted before its fetch.
+   * - Control manager writes
+     - INCR, ``awsize`` 5, at most 16 beats, no 4 KB crossing, ``awid`` 0 or
+       1, ``wlast`` on the last beat only, no strobe below an unaligned start
+       address, ``awvalid`` and ``wvalid`` held stable until ready. Every
+       strobed byte lies in an output vector or the next completion slot, and
+       no output byte is written twice.
+   * - Completion records
+     - One full 32-byte beat at the next slot, in sequence order, never over
+       an unconsumed record, and only after every output write of the job has
+       its response. No output write of an aborted job is issued after the
+       abort is taken.
+   * - Reset
+     - While ``rst_n`` is low, no AXI ``valid``, no ``rready`` or ``bready``
+       and no ``pready``. After the first reset edge ``qacceptn`` and
+       ``qdeny`` are low. The first cycle of the power-on reset is exempt,
+       because it still shows the random initial state.
+   * - Q-Channel
+     - ``qacceptn`` falls only on a request and rises only after ``qreqn``
+       rises, ``qdeny`` rises only on a request and falls only after ``qreqn``
+       rises, and the two are never active together.
+   * - Design assertions
+     - A failing assertion of a bound checker ends the test.
+
+At the end of each phase the environment matches every completion record
+against the model's prediction, compares every output vector bit for bit,
+drains the error log and compares it as a multiset, and checks
+``IRQ_STATUS``, the ``irq`` pin, ``STATUS``, ``SQ_HEAD`` and ``CQ_TAIL``.
+
+Outcomes the specification leaves free
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Freedom
+     - What the check accepts
+   * - Output vectors of a job that ends in an abort status
+     - Anything inside the job's own output vectors, each byte at most once.
+   * - ``BAGS_WRITTEN`` and ``FLAGGED_ROWS`` of an aborted job
+     - Zero up to the model's count for the whole job. After an offset error
+       at bag *b*, at most *b* bags.
+   * - Status of a job with several abort causes
+     - Any of the causes the job contains.
+   * - ``BAGS_WRITTEN`` of a job with output write errors
+     - From the bag count less the failing vectors up to the bag count.
+   * - Log entries of an aborted job
+     - Exactly one code 7 entry with the status, at least one entry of the
+       code of its status, and any number of entries of flagged rows and of
+       its other causes. At most one code 4 entry, 32-byte aligned inside one
+       of the job's arrays.
+   * - Log source of a row read error
+     - Port 0 or port 1.
+   * - Output write error log entries
+     - At least one, each with an address inside a failing vector or less
+       than one beat before it.
+   * - Abort racing a completion
+     - Taken (record ABORTED) or ignored (normal record and
+       ``ABORT_IGNORED``), as ``ABORT_STATUS`` reports.
+   * - Queue abort
+     - Each job up to the sampled ``SQ_TAIL`` completes normally, aborted
+       with its tag, or aborted unread with tag 0, in any mix, because jobs
+       commit out of sequence order.
+   * - Records after a descriptor fetch error
+     - Any prefix of the records of the jobs before the failing descriptor.
+
+The log source expected for each code is the unit that detects the event:
+the index streamer for codes 1, 3 and 4, the port for code 2, the output
+writer for code 6 and the job engine for codes 5, 7 and 8.
+
+Accuracy bound
+--------------
+
+``dv/check/check_arith.py`` builds the model's arithmetic into a shared library
+and compares it bit for bit with Berkeley SoftFloat (``softfloatpy``) on about
+40,000 generated vectors per operation (fused multiply-add, dequantization,
+narrowing to FP16 and BF16, maximum and division, with specials and
+cancellation cases) and on all 65,536 FP16 and BF16 values for widening.
+
+``dv/check/check_pooling.py`` pools 2,400 bags through the model over every
+row format, pooling mode and output format and checks each element against
+float64 arithmetic (NumPy with ``ml_dtypes``). For *n* terms
+*t_i* = *w_i* x *v_i* the bound is the one of the specification's arithmetic
+section:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bound on the error against float64
+   * - Sum and weighted sum
+     - (*n* + 1) x 2^-24 x Σ|*t_i*| + *n* x 2^-149
+   * - Quantized rows
+     - plus 2^-24 x Σ|*t_i*|
+   * - Mean
+     - the sum bound divided by *n*, plus 2^-24 of the result and 2^-150
+   * - Max
+     - 0, or 2^-24 x max|*v_i*| for quantized rows
+   * - FP16 and BF16 output
+     - plus half a unit in the last place of the output format
+
+The specification states the dequantization term as 2^-24 x |*v*|. The check
+uses 2^-24 x |*w* x *v*|, which is the same for unit weights and is the bound
+that holds for any weight. A result that overflows to infinity is accepted when
+the exact value plus the bound reaches the largest finite value of the output
+format. NaN and infinite terms must give NaN or the matching infinity.
+
+Tests
+-----
+
+Each line of ``dv/tb/tests.txt`` is a test name and its arguments
+(``+test=NAME +seed=N`` and optionally a latency profile).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 58 22
+
+   * - Test
+     - Covers
+     - Review case
+   * - ``fp32_sum_one_bag``
+     - One FP32 bag of five rows with a repeated index.
+     -
+   * - ``fp32_sum_many_bags``, ``fp32_wsum_many_bags``
+     - Two jobs of 120 bags, sum and weighted sum, rows on both ports.
+     -
+   * - ``dims``
+     - Dimensions 8, 9, 16, 33, 64, 100, 127, 128, 255, 513, 1,023 and 1,024
+       in FP32, FP16, INT8 and INT4, every pooling mode and output format.
+     -
+   * - ``pitch``
+     - Pitches above the row size and table bases that are not 64-byte
+       aligned, so rows start inside a beat and span extra beats.
+     -
+   * - ``index_widths``
+     - 32- and 64-bit indices, a first offset above zero, 64-bit indices
+       beyond 2^32 flagged.
+     -
+   * - ``bag_sizes``, ``empty_bags``
+     - Bags of 0, 1 and 300 indices, jobs of only empty bags in every mode and
+       output format, and a job of zero bags.
+     - DR4
+   * - ``queue``
+     - Twelve jobs of mixed formats through rings of four entries that wrap
+       three times, with the doorbell rung in pieces.
+     -
+   * - ``formats``
+     - Every row format, pooling mode and output format (60 jobs).
+     -
+   * - ``specials``
+     - NaN, infinities, subnormals and signed zeros in elements, weights,
+       scales and biases, in every mode including max.
+     -
+   * - ``range_zero``, ``range_abort``
+     - An out-of-range index mid-bag under the zero rule in each mode, and
+       under the abort rule with a second job queued behind.
+     - DR4
+   * - ``range_abort_empty_first``
+     - The abort rule case with an empty first bag and the out-of-range index
+       in the second bag, FP32 dimension 128, no memory latency.
+     - DR4
+   * - ``slverr_zero``, ``slverr_abort``, ``slverr_abort_zero``,
+       ``slverr_abort_long``
+     - SLVERR and DECERR on two rows of the middle of three jobs, under both
+       rules, while the other jobs continue, at three latency profiles.
+     - DR4
+   * - ``array_error``
+     - Error responses on the offset, index and weight arrays.
+     -
+   * - ``offset_error``
+     - Decreasing offsets and a bag of more than 2^24 indices.
+     -
+   * - ``invalid``
+     - Every descriptor check: dimension, format, each alignment rule,
+       address bits and table end, output format and reserved control bits,
+       and a weight base that only matters in weighted-sum mode.
+     -
+   * - ``write_error``
+     - SLVERR on one output vector.
+     -
+   * - ``descriptor_error``
+     - A descriptor read error halts the queue, then the ring is disabled and
+       enabled again and a job runs.
+     -
+   * - ``cq_full``
+     - A completion ring of two records that software does not consume:
+       fetching stops two descriptors beyond four held slots, ``HELD_FULL``
+       stays clear because no abort is held, one record per consumed slot.
+     -
+   * - ``abort_running``
+     - Abort of a running job with a job behind it.
+     - DR4, DR5
+   * - ``abort_inflight``
+     - Abort with 250 or more row reads in flight on one port at 264 cycles of
+       latency. The record must come after the last read of the job has
+       returned.
+     - DR4, DR2
+   * - ``abort_unfetched``, ``abort_held_four``
+     - Aborts of posted jobs held behind four long jobs, four held and a
+       rejected fifth, and the aborted jobs' arrays never read.
+     - DR5, SR5
+   * - ``abort_race``
+     - A sweep of the abort write across the commit point of a job. Both
+       outcomes must occur and each must be consistent.
+     - DR5
+   * - ``abort_completed``
+     - Abort of a completed job and of a job never posted.
+     - DR5
+   * - ``abort_queue``
+     - Queue abort with eight jobs in flight, then new jobs posted after it.
+     - DR5
+   * - ``coalesce``
+     - The same row many times in one bag and rows repeated in alternation,
+       with FP32 dimension 1,024 rows filling the beat buffer, and INT8 rows
+       that share a beat.
+     - DR1, DR2, DR3
+   * - ``cache_tails``
+     - INT8 dimension 8 pitch 16 bag [0, 1], INT8 dimension 60 with the tail
+       across two lines, INT4 dimension 32, cache on, three rounds.
+     - DR3
+   * - ``cache_results``
+     - Hot rows with the cache on, a way mask change and an invalidate under
+       traffic.
+     - DR8, SR2
+   * - ``long_rows``
+     - FP32 dimension 1,024 rows with cache hits, short latency and a repeated
+       row far behind its first read.
+     - DR1
+   * - ``invalidate_rewrite``
+     - A row rewritten after its read returned while the job is still in
+       flight, then an invalidate and a job that reads it, with the cache off
+       and on.
+     - SR1
+   * - ``reset_running``, ``reset_stopped``
+     - Reset with traffic in flight and in the stopped state with an APB
+       access waiting, output levels during reset, an APB access in the first
+       cycle after reset, register reset values, then a job.
+     - DR6
+   * - ``qchannel``
+     - Accept when idle, APB read and doorbell while stopped (``pready`` held,
+       ``qactive`` high), deny while busy, accept again when idle.
+     - SR3
+   * - ``counters``
+     - ``COUNT_BYTES`` against the model's row beats with the cache off and
+       distinct rows, no hits, no coalesced rows, ``COUNT_CLEAR``.
+     -
+   * - ``error_log``
+     - Forty flagged rows: the 32 oldest entries kept in order, eight
+       dropped, ``OVERFLOW``, pops and clear.
+     -
+   * - ``interrupts``
+     - Enables, the ``irq`` level, ``COMPLETION``, ``JOB_ERROR`` and ``LOG``.
+     -
+   * - ``random_1`` to ``random_16``, ``random_32``, ``random_48``
+     - Random tables, jobs, formats, modes, shapes, index widths, rules,
+       strides, out-of-range indices and specials, with a latency profile and
+       cache setting chosen by the seed.
+     -
+   * - ``perf_fp16_d128``
+     - Throughput target: FP16 dimension 128, pooling factor 40, random rows,
+       cache off, 200 to 264 cycles. Fails below 85% on either port.
+     - DR7
+   * - ``perf_fp16_d128_lat200``, ``perf_fp16_d128_lat264``
+     - The same case at a fixed latency of 200 and of 264 cycles, reported.
+     - DR7
+   * - ``perf_fp32_d64``
+     - FP32 dimension 64 under the same conditions, reported.
+     -
+   * - ``perf_single_beat`` and its ``lat200`` and ``lat264`` runs
+     - FP32 dimension 16 rows (one beat) with 64-bit indices and weights,
+       reported.
+     - DR9, DR10
+   * - ``idle``
+     - A job, then 2,000 idle cycles, then a job. The idle stretch is the
+       activity window of the idle-power case.
+     -
+   * - ``traffic_zipf``
+     - Traffic target: Zipf (s = 1.05) rows of a one-million-row INT8 table of
+       dimension 64, cache on. Fails below 40% of rows served by the cache or
+       by coalescing.
+     -
+
+The data-cycle fraction of a port is the number of cycles with ``rvalid`` and
+``rready`` high divided by the cycles from its first AR handshake to its last
+R handshake.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where it is required
+   * - Rows read on both ports
+     - ``fp32_sum_many_bags``, ``fp32_wsum_many_bags``
+   * - Abort taken and abort ignored near the commit point
+     - ``abort_race``
+   * - Four held aborts and a rejected fifth
+     - ``abort_held_four``
+   * - 250 row reads in flight on one port
+     - ``abort_inflight``
+   * - Completion ring full with four slots held
+     - ``cq_full``
+   * - Log overflow
+     - ``error_log``
+   * - Q-Channel accept, deny, access while stopped
+     - ``qchannel``
+   * - Rows coalesced (``COUNT_COALESCED`` above zero)
+     - ``coalesce``
+   * - Cache hits (``COUNT_HITS`` above zero)
+     - ``cache_tails``, ``cache_results``
+
+Not covered yet
+---------------
+
+* Output vectors of different jobs that overlap, whose write order is free.
+* A table descriptor rewritten while a posted job names it.
+* A completion record write error, and a reset of the block during a
+  completion write.
+* A quiescence request that meets an APB access in the same cycle.
+* The RTL outputs are compared bit for bit with the model, but the float64
+  bound is applied to the model only, not to a dump of an RTL run.
+* Idle-power activity is not produced by these tests.

@@ -1,0 +1,70 @@
+#include <cstring>
+#include <map>
+#include <vector>
+
+#include "model.h"
+
+namespace {
+
+// flat memory of a few regions, enough for one job
+class RegionMemory : public mk::MemoryView {
+ public:
+  void put(uint64_t base, std::vector<uint8_t> bytes) { regions_[base] = std::move(bytes); }
+
+  void read(uint64_t address, uint8_t* data, size_t size) const override {
+    for (size_t i = 0; i < size; i++) data[i] = byte(address + i);
+  }
+
+ private:
+  uint8_t byte(uint64_t address) const {
+    auto it = regions_.upper_bound(address);
+    if (it == regions_.begin()) return 0;
+    --it;
+    const uint64_t offset = address - it->first;
+    return offset < it->second.size() ? it->second[offset] : 0;
+  }
+
+  std::map<uint64_t, std::vector<uint8_t>> regions_;
+};
+
+constexpr uint64_t kTableBase = 0x10000000;
+constexpr uint64_t kOffsetBase = 0x1000;
+constexpr uint64_t kIndexBase = 0x100000;
+constexpr uint64_t kWeightBase = 0x800000;
+constexpr uint64_t kOutputBase = 0x2000000;
+
+}  // namespace
+
+extern "C" int mk_pool_bag(uint32_t format, uint32_t pooling, uint32_t output_format, uint32_t dim, uint32_t pitch,
+                           uint32_t count, const uint8_t* rows, const uint32_t* weights, uint8_t* out) {
+  RegionMemory memory;
+  mk::Model model(memory);
+  model.set_table(0, mk::TableDescriptor::make(kTableBase, count, pitch, dim, format, false));
+  memory.put(kTableBase, std::vector<uint8_t>(rows, rows + uint64_t(count) * pitch));
+
+  std::vector<uint8_t> offsets(8, 0);
+  for (int i = 0; i < 4; i++) offsets[4 + i] = static_cast<uint8_t>(count >> (8 * i));
+  memory.put(kOffsetBase, offsets);
+  std::vector<uint8_t> indices(4ull * count);
+  std::vector<uint8_t> weight_bytes(4ull * count);
+  for (uint32_t i = 0; i < count; i++) {
+    std::memcpy(&indices[4 * i], &i, 4);
+    std::memcpy(&weight_bytes[4 * i], &weights[i], 4);
+  }
+  memory.put(kIndexBase, indices);
+  memory.put(kWeightBase, weight_bytes);
+
+  mk::JobDescriptor d;
+  d.control = mk::JobDescriptor::make_control(0, pooling, output_format, false, false, false);
+  d.bags = 1;
+  d.offset_base = kOffsetBase;
+  d.index_base = kIndexBase;
+  d.weight_base = kWeightBase;
+  d.output_base = kOutputBase;
+  d.output_stride = ((dim * mk::output_element_bytes(output_format)) + 3) / 4 * 4;
+
+  const mk::JobPrediction p = model.predict(0, d);
+  if (p.statuses.size() != 1 || *p.statuses.begin() != mk::kStatusOk || p.outputs.size() != 1) return -1;
+  std::memcpy(out, p.outputs[0].bytes.data(), p.outputs[0].bytes.size());
+  return 0;
+}

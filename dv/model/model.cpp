@@ -1,0 +1,436 @@
+#include "model.h"
+
+#include <cstdio>
+#include <cstring>
+
+#include "fp.h"
+
+namespace mk {
+
+namespace {
+
+constexpr uint64_t kAddressLimit = 1ull << 48;
+constexpr uint64_t kMaxBagIndices = 1ull << 24;
+constexpr uint64_t kControlBeatBytes = 32;
+constexpr uint64_t kRowBeatBytes = 64;
+constexpr uint32_t kControlReservedMask = 0xFF80FC00u;
+
+uint32_t load32(const uint8_t* bytes) {
+  return bytes[0] | (bytes[1] << 8) | (bytes[2] << 16) | (static_cast<uint32_t>(bytes[3]) << 24);
+}
+
+uint64_t load64(const uint8_t* bytes) { return load32(bytes) | (static_cast<uint64_t>(load32(bytes + 4)) << 32); }
+
+void store32(uint8_t* bytes, uint32_t value) {
+  for (int i = 0; i < 4; i++) bytes[i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+void store64(uint8_t* bytes, uint64_t value) {
+  store32(bytes, static_cast<uint32_t>(value));
+  store32(bytes + 4, static_cast<uint32_t>(value >> 32));
+}
+
+}  // namespace
+
+const char* status_name(uint32_t status) {
+  static const char* const names[] = {"OK",           "OK_FLAGGED",  "ABORTED", "INDEX_ERROR", "READ_ERROR",
+                                      "OFFSET_ERROR", "ARRAY_ERROR", "INVALID", "WRITE_ERROR"};
+  return status < 9 ? names[status] : "UNKNOWN";
+}
+
+uint32_t MemoryView::read32(uint64_t address) const {
+  uint8_t bytes[4];
+  read(address, bytes, 4);
+  return load32(bytes);
+}
+
+uint64_t MemoryView::read64(uint64_t address) const {
+  uint8_t bytes[8];
+  read(address, bytes, 8);
+  return load64(bytes);
+}
+
+TableDescriptor TableDescriptor::make(uint64_t base, uint64_t rows, uint32_t pitch, uint32_t dim, uint32_t format,
+                                      bool cacheable) {
+  TableDescriptor t;
+  t.word[0] = static_cast<uint32_t>(base);
+  t.word[1] = static_cast<uint32_t>(base >> 32) & 0xFFFF;
+  t.word[2] = static_cast<uint32_t>(rows);
+  t.word[3] = static_cast<uint32_t>(rows >> 32) & 0xFFFF;
+  t.word[4] = (pitch & 0xFFFF) | ((dim & 0x7FF) << 16);
+  t.word[5] = (format & 7) | (cacheable ? 0x100 : 0);
+  return t;
+}
+
+uint32_t row_bytes(uint32_t format, uint32_t dim) {
+  switch (format) {
+    case kFp32:
+      return 4 * dim;
+    case kFp16:
+    case kBf16:
+      return 2 * dim;
+    case kInt8:
+      return dim + 8;
+    case kInt4:
+      return (dim + 1) / 2 + 4;
+    default:
+      return 0;
+  }
+}
+
+uint32_t output_element_bytes(uint32_t output_format) { return output_format == kOutFp32 ? 4 : 2; }
+
+uint32_t JobDescriptor::make_control(uint32_t table, uint32_t pooling, uint32_t output_format, bool index64,
+                                     bool abort_rule, bool irq) {
+  return (table & 0x3FF) | ((pooling & 3) << 16) | ((output_format & 3) << 18) | (index64 ? 1u << 20 : 0) |
+         (abort_rule ? 1u << 21 : 0) | (irq ? 1u << 22 : 0);
+}
+
+std::array<uint8_t, 64> JobDescriptor::encode() const {
+  std::array<uint8_t, 64> bytes{};
+  store32(&bytes[0x00], control);
+  store32(&bytes[0x04], bags);
+  store64(&bytes[0x08], index_base);
+  store64(&bytes[0x10], offset_base);
+  store64(&bytes[0x18], weight_base);
+  store64(&bytes[0x20], output_base);
+  store32(&bytes[0x28], output_stride);
+  store32(&bytes[0x2C], tag);
+  return bytes;
+}
+
+std::string LogEntry::text() const {
+  char buffer[96];
+  snprintf(buffer, sizeof buffer, "code %u source %u seq %u detail 0x%llx", code, source, seq,
+           static_cast<unsigned long long>(detail));
+  return buffer;
+}
+
+CompletionRecord CompletionRecord::decode(const uint8_t* bytes) {
+  CompletionRecord r;
+  r.seq = load32(bytes + 0x00);
+  r.status = load32(bytes + 0x04);
+  r.tag = load32(bytes + 0x08);
+  r.flagged_rows = load32(bytes + 0x0C);
+  r.bags_written = load32(bytes + 0x10);
+  std::memcpy(r.raw.data(), bytes, 32);
+  return r;
+}
+
+std::string CompletionRecord::text() const {
+  char buffer[160];
+  snprintf(buffer, sizeof buffer, "seq %u status %s causes 0x%x tag 0x%x flagged %u bags_written %u", seq,
+           status_name(code()), causes(), tag, flagged_rows, bags_written);
+  return buffer;
+}
+
+bool JobPrediction::is_abort_status(uint32_t status) {
+  return status == kStatusAborted || status == kStatusIndexError || status == kStatusReadError ||
+         status == kStatusOffsetError || status == kStatusArrayError;
+}
+
+JobPrediction JobPrediction::or_aborted() const {
+  JobPrediction a = *this;
+  a.statuses.clear();
+  a.statuses.insert(kStatusAborted);
+  for (uint32_t status : statuses)
+    if (status != kStatusOk && status != kStatusOkFlagged) a.statuses.insert(status);
+  a.flagged_min = 0;
+  a.bags_written_min = 0;
+  a.outputs.clear();
+  for (const LogEntry& entry : log_required) a.log_optional_codes.insert(entry.code);
+  a.log_required.clear();
+  return a;
+}
+
+JobPrediction JobPrediction::aborted_unread(uint32_t seq) {
+  JobPrediction p;
+  p.seq = seq;
+  p.descriptor_read = false;
+  p.statuses = {kStatusAborted};
+  return p;
+}
+
+std::string JobPrediction::check_record(const CompletionRecord& record) const {
+  char buffer[256];
+  if (record.seq != seq) {
+    snprintf(buffer, sizeof buffer, "record seq %u, expected %u", record.seq, seq);
+    return buffer;
+  }
+  if (!statuses.count(record.code())) {
+    std::string allowed;
+    for (uint32_t status : statuses) allowed += std::string(allowed.empty() ? "" : "|") + status_name(status);
+    return "status " + std::string(status_name(record.code())) + ", expected " + allowed;
+  }
+  if ((record.status & 0xFF00FFF0u) != 0) return "reserved status bits set";
+  const uint32_t expected_causes = record.code() == kStatusInvalid ? causes : 0;
+  if (record.causes() != expected_causes) {
+    snprintf(buffer, sizeof buffer, "causes 0x%x, expected 0x%x", record.causes(), expected_causes);
+    return buffer;
+  }
+  const uint32_t expected_tag = descriptor_read ? tag : 0;
+  if (record.tag != expected_tag) {
+    snprintf(buffer, sizeof buffer, "tag 0x%x, expected 0x%x", record.tag, expected_tag);
+    return buffer;
+  }
+  if (record.flagged_rows < flagged_min || record.flagged_rows > flagged_max) {
+    snprintf(buffer, sizeof buffer, "flagged rows %u, expected %u..%u", record.flagged_rows, flagged_min,
+             flagged_max);
+    return buffer;
+  }
+  uint32_t written_min = bags_written_min;
+  uint32_t written_max = bags_written_max;
+  if (JobPrediction::is_abort_status(record.code()) || record.code() == kStatusInvalid) written_min = 0;
+  if (record.code() == kStatusInvalid) written_max = 0;
+  if (record.bags_written < written_min || record.bags_written > written_max) {
+    snprintf(buffer, sizeof buffer, "bags written %u, expected %u..%u", record.bags_written, written_min,
+             written_max);
+    return buffer;
+  }
+  for (int i = 0x14; i < 32; i++)
+    if (record.raw[i] != 0) return "record bytes 0x14..0x1f not zero";
+  return "";
+}
+
+uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const {
+  uint32_t causes = 0;
+  const uint32_t dim = t.dim();
+  const uint32_t format = t.format();
+  const bool weighted = d.pooling() == kWeightedSum;
+
+  if (d.table() >= 1024) causes |= kCauseTable;
+  if (dim < 8 || dim > 1024) causes |= kCauseDim;
+  if (format > kInt4) causes |= kCauseFormat;
+
+  bool aligned = t.base() % 4 == 0 && t.pitch() % 4 == 0;
+  if (format <= kInt4 && t.pitch() < row_bytes(format, dim)) aligned = false;
+  if (d.index_base % d.index_bytes() != 0 || d.offset_base % d.index_bytes() != 0) aligned = false;
+  if (weighted && d.weight_base % 4 != 0) aligned = false;
+  if (d.output_base % 4 != 0 || d.output_stride % 4 != 0) aligned = false;
+  if (d.output_format() <= kOutBf16 &&
+      static_cast<uint64_t>(d.output_stride) < static_cast<uint64_t>(dim) * output_element_bytes(d.output_format()))
+    aligned = false;
+  if (!aligned) causes |= kCauseAlign;
+
+  const uint64_t high = ~(kAddressLimit - 1);
+  bool addressable = !((d.index_base | d.offset_base | d.weight_base | d.output_base) & high);
+  const unsigned __int128 table_end =
+      static_cast<unsigned __int128>(t.base()) + static_cast<unsigned __int128>(t.rows()) * t.pitch();
+  if (table_end >= kAddressLimit) addressable = false;
+  if (!addressable) causes |= kCauseAddress;
+
+  if (d.output_format() > kOutBf16 || (d.control & kControlReservedMask) != 0) causes |= kCauseMode;
+  return causes;
+}
+
+bool Model::read_fails(uint64_t address, uint64_t length, uint64_t beat_bytes) const {
+  const uint64_t first = address & ~(beat_bytes - 1);
+  const uint64_t last = (address + length - 1) & ~(beat_bytes - 1);
+  for (const ErrorRange& range : errors_)
+    if (range.on_read && range.overlaps(first, last + beat_bytes - first)) return true;
+  return false;
+}
+
+bool Model::write_fails(uint64_t address, uint64_t length) const {
+  for (const ErrorRange& range : errors_)
+    if (range.on_write && range.overlaps(address, length)) return true;
+  return false;
+}
+
+uint32_t Model::element(const TableDescriptor& table, const std::vector<uint8_t>& row, uint32_t e) const {
+  const uint32_t dim = table.dim();
+  switch (table.format()) {
+    case kFp32:
+      return load32(&row[4 * e]);
+    case kFp16:
+      return f16_to_f32(static_cast<uint16_t>(row[2 * e] | (row[2 * e + 1] << 8)));
+    case kBf16:
+      return bf16_to_f32(static_cast<uint16_t>(row[2 * e] | (row[2 * e + 1] << 8)));
+    case kInt8: {
+      const uint32_t scale = load32(&row[dim]);
+      const uint32_t bias = load32(&row[dim + 4]);
+      return f32_fma(f32_from_u32(row[e]), scale, bias);
+    }
+    case kInt4: {
+      const uint32_t tail = (dim + 1) / 2;
+      const uint32_t scale = f16_to_f32(static_cast<uint16_t>(row[tail] | (row[tail + 1] << 8)));
+      const uint32_t bias = f16_to_f32(static_cast<uint16_t>(row[tail + 2] | (row[tail + 3] << 8)));
+      const uint32_t code = (e & 1) ? row[e / 2] >> 4 : row[e / 2] & 0xF;
+      return f32_fma(f32_from_u32(code), scale, bias);
+    }
+    default:
+      return 0;
+  }
+}
+
+JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
+  JobPrediction p;
+  p.seq = seq;
+  p.descriptor = d;
+  p.tag = d.tag;
+  p.irq_on_completion = d.irq();
+  const TableDescriptor& t = tables_[d.table()];
+  p.table = t;
+
+  const uint32_t causes = validate(d, t);
+  if (causes) {
+    p.statuses = {kStatusInvalid};
+    p.causes = causes;
+    p.log_required.push_back({kLogInvalid, kSourceJobEngine, seq, causes});
+    return p;
+  }
+  if (d.bags == 0) {
+    p.statuses = {kStatusOk};
+    return p;
+  }
+
+  const uint32_t dim = t.dim();
+  const uint32_t format = t.format();
+  const uint32_t size = row_bytes(format, dim);
+  const uint32_t index_bytes = d.index_bytes();
+  const uint32_t pooling = d.pooling();
+  const uint32_t out_bytes = output_element_bytes(d.output_format());
+
+  std::set<uint32_t> abort_causes;
+  std::vector<LogEntry> logs;
+  uint32_t flagged = 0;
+  uint32_t bags_formed = 0;
+  bool stopped = false;
+  std::vector<uint8_t> row(size);
+  std::vector<uint32_t> acc(dim);
+
+  // array addresses wrap at the top of the address space
+  const uint64_t address_mask = kAddressLimit - 1;
+  auto offset_at = [&](uint64_t b) {
+    const uint64_t address = (d.offset_base + b * index_bytes) & address_mask;
+    return index_bytes == 8 ? memory_.read64(address) : memory_.read32(address);
+  };
+
+  for (uint32_t b = 0; b < d.bags && !stopped; b++) {
+    const uint64_t first_address = (d.offset_base + static_cast<uint64_t>(b) * index_bytes) & address_mask;
+    if (read_fails(first_address, 2 * index_bytes, kControlBeatBytes)) {
+      abort_causes.insert(kStatusArrayError);
+      break;
+    }
+    const uint64_t start = offset_at(b);
+    const uint64_t end = offset_at(b + 1);
+    if (end < start || end - start > kMaxBagIndices) {
+      abort_causes.insert(kStatusOffsetError);
+      logs.push_back({kLogOffset, kSourceStreamer, seq, b});
+      break;
+    }
+    bags_formed = b + 1;
+    const uint64_t count = end - start;
+
+    bool first = true;
+    std::fill(acc.begin(), acc.end(), 0u);
+    for (uint64_t position = start; position < end; position++) {
+      const uint64_t index_address = (d.index_base + position * index_bytes) & address_mask;
+      if (read_fails(index_address, index_bytes, kControlBeatBytes)) {
+        abort_causes.insert(kStatusArrayError);
+        stopped = true;
+        break;
+      }
+      uint32_t weight = kF32One;
+      if (pooling == kWeightedSum) {
+        const uint64_t weight_address = (d.weight_base + position * 4) & address_mask;
+        if (read_fails(weight_address, 4, kControlBeatBytes)) {
+          abort_causes.insert(kStatusArrayError);
+          stopped = true;
+          break;
+        }
+        weight = memory_.read32(weight_address);
+      }
+      const uint64_t index = index_bytes == 8 ? memory_.read64(index_address) : memory_.read32(index_address);
+
+      p.rows++;
+      bool zeroed = false;
+      if (index >= t.rows()) {
+        zeroed = true;
+        if (d.abort_rule()) {
+          abort_causes.insert(kStatusIndexError);
+          logs.push_back({kLogIndexRange, kSourceStreamer, seq, index});
+        } else {
+          flagged++;
+          logs.push_back({kLogIndexRange, kSourceStreamer, seq, index});
+        }
+      } else {
+        const uint64_t address = t.base() + index * t.pitch();
+        p.row_beats += ((address + size - 1) / kRowBeatBytes) - (address / kRowBeatBytes) + 1;
+        if (read_fails(address, size, kRowBeatBytes)) {
+          zeroed = true;
+          if (d.abort_rule()) abort_causes.insert(kStatusReadError);
+          else flagged++;
+          logs.push_back({kLogRowRead, kSourcePort0, seq, address});
+        } else {
+          memory_.read(address, row.data(), size);
+        }
+      }
+
+      // a zeroed row still meets its weight in the fma
+      for (uint32_t e = 0; e < dim; e++) {
+        const uint32_t v = zeroed ? 0u : element(t, row, e);
+        if (pooling == kMax) {
+          const uint32_t product = f32_fma(weight, v, kF32NegativeZero);
+          acc[e] = first ? product : f32_maximum(acc[e], product);
+        } else {
+          acc[e] = f32_fma(weight, v, acc[e]);
+        }
+      }
+      first = false;
+    }
+    if (stopped) break;
+
+    if (pooling == kMean && count > 0) {
+      const uint32_t n = f32_from_u32(static_cast<uint32_t>(count));
+      for (uint32_t e = 0; e < dim; e++) acc[e] = f32_div(acc[e], n);
+    }
+
+    BagOutput out;
+    out.address = d.output_base + static_cast<uint64_t>(b) * d.output_stride;
+    out.bytes.resize(static_cast<size_t>(dim) * out_bytes);
+    for (uint32_t e = 0; e < dim; e++) {
+      const uint32_t value = count == 0 ? 0u : acc[e];
+      if (d.output_format() == kOutFp32) {
+        store32(&out.bytes[4 * e], value);
+      } else {
+        const uint16_t narrow = d.output_format() == kOutFp16 ? f32_to_f16(value) : f32_to_bf16(value);
+        out.bytes[2 * e] = static_cast<uint8_t>(narrow);
+        out.bytes[2 * e + 1] = static_cast<uint8_t>(narrow >> 8);
+      }
+    }
+    out.write_error = write_fails(out.address, out.bytes.size());
+    if (out.write_error) p.write_error_ranges.push_back({out.address, out.bytes.size()});
+    p.outputs.push_back(std::move(out));
+  }
+
+  const uint32_t write_errors = static_cast<uint32_t>(p.write_error_ranges.size());
+  if (!abort_causes.empty()) {
+    p.statuses = abort_causes;
+    if (write_errors) p.statuses.insert(kStatusWriteError);
+    p.flagged_min = 0;
+    p.flagged_max = flagged;
+    p.bags_written_min = 0;
+    p.bags_written_max = abort_causes.count(kStatusOffsetError) && abort_causes.size() == 1 ? bags_formed : d.bags;
+    p.outputs.clear();
+    for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);
+    if (abort_causes.count(kStatusArrayError)) p.log_optional_codes.insert(kLogArrayRead);
+    if (write_errors) p.log_optional_codes.insert(kLogOutputWrite);
+    return p;
+  }
+
+  p.flagged_min = p.flagged_max = flagged;
+  p.log_required = logs;
+  if (write_errors) {
+    p.statuses = {kStatusWriteError};
+    p.bags_written_min = d.bags - write_errors;
+    p.bags_written_max = d.bags;
+    p.log_optional_codes.insert(kLogOutputWrite);
+  } else {
+    p.statuses = {flagged ? kStatusOkFlagged : kStatusOk};
+    p.bags_written_min = p.bags_written_max = d.bags;
+  }
+  return p;
+}
+
+}  // namespace mk

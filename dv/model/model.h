@@ -1,0 +1,205 @@
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <set>
+#include <string>
+#include <vector>
+
+namespace mk {
+
+enum Status : uint32_t {
+  kStatusOk = 0,
+  kStatusOkFlagged = 1,
+  kStatusAborted = 2,
+  kStatusIndexError = 3,
+  kStatusReadError = 4,
+  kStatusOffsetError = 5,
+  kStatusArrayError = 6,
+  kStatusInvalid = 7,
+  kStatusWriteError = 8,
+};
+
+enum LogCode : uint32_t {
+  kLogIndexRange = 1,
+  kLogRowRead = 2,
+  kLogOffset = 3,
+  kLogArrayRead = 4,
+  kLogInvalid = 5,
+  kLogOutputWrite = 6,
+  kLogJobAborted = 7,
+  kLogQueueHalted = 8,
+};
+
+enum LogSource : uint32_t {
+  kSourceJobEngine = 0,
+  kSourceStreamer = 1,
+  kSourcePort0 = 2,
+  kSourcePort1 = 3,
+  kSourceWriter = 4,
+};
+
+enum RowFormat : uint32_t { kFp32 = 0, kFp16 = 1, kBf16 = 2, kInt8 = 3, kInt4 = 4 };
+enum Pooling : uint32_t { kSum = 0, kWeightedSum = 1, kMean = 2, kMax = 3 };
+enum OutputFormat : uint32_t { kOutFp32 = 0, kOutFp16 = 1, kOutBf16 = 2 };
+
+// invalid descriptor cause bits
+enum Cause : uint32_t {
+  kCauseTable = 1u << 0,
+  kCauseDim = 1u << 1,
+  kCauseFormat = 1u << 2,
+  kCauseAlign = 1u << 3,
+  kCauseAddress = 1u << 4,
+  kCauseMode = 1u << 5,
+};
+
+const char* status_name(uint32_t status);
+
+class MemoryView {
+ public:
+  virtual ~MemoryView() = default;
+  virtual void read(uint64_t address, uint8_t* data, size_t size) const = 0;
+
+  uint32_t read32(uint64_t address) const;
+  uint64_t read64(uint64_t address) const;
+};
+
+// an address range that answers with an error response
+struct ErrorRange {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  uint8_t response = 2;
+  bool on_read = true;
+  bool on_write = false;
+
+  bool overlaps(uint64_t address, uint64_t length) const {
+    return address < base + size && base < address + length;
+  }
+};
+
+struct TableDescriptor {
+  std::array<uint32_t, 8> word{};
+
+  uint64_t base() const { return word[0] | (static_cast<uint64_t>(word[1] & 0xFFFF) << 32); }
+  uint64_t rows() const { return word[2] | (static_cast<uint64_t>(word[3] & 0xFFFF) << 32); }
+  uint32_t pitch() const { return word[4] & 0xFFFF; }
+  uint32_t dim() const { return (word[4] >> 16) & 0x7FF; }
+  uint32_t format() const { return word[5] & 0x7; }
+  bool cacheable() const { return (word[5] >> 8) & 1; }
+
+  static TableDescriptor make(uint64_t base, uint64_t rows, uint32_t pitch, uint32_t dim, uint32_t format,
+                              bool cacheable);
+};
+
+uint32_t row_bytes(uint32_t format, uint32_t dim);
+uint32_t output_element_bytes(uint32_t output_format);
+
+struct JobDescriptor {
+  uint32_t control = 0;
+  uint32_t bags = 0;
+  uint64_t index_base = 0;
+  uint64_t offset_base = 0;
+  uint64_t weight_base = 0;
+  uint64_t output_base = 0;
+  uint32_t output_stride = 0;
+  uint32_t tag = 0;
+
+  uint32_t table() const { return control & 0x3FF; }
+  uint32_t pooling() const { return (control >> 16) & 3; }
+  uint32_t output_format() const { return (control >> 18) & 3; }
+  bool index64() const { return (control >> 20) & 1; }
+  bool abort_rule() const { return (control >> 21) & 1; }
+  bool irq() const { return (control >> 22) & 1; }
+  uint32_t index_bytes() const { return index64() ? 8 : 4; }
+
+  static uint32_t make_control(uint32_t table, uint32_t pooling, uint32_t output_format, bool index64,
+                               bool abort_rule, bool irq);
+  std::array<uint8_t, 64> encode() const;
+};
+
+struct LogEntry {
+  uint32_t code = 0;
+  uint32_t source = 0;
+  uint32_t seq = 0;
+  uint64_t detail = 0;
+
+  std::string text() const;
+};
+
+struct BagOutput {
+  uint64_t address = 0;
+  std::vector<uint8_t> bytes;
+  bool write_error = false;
+};
+
+struct CompletionRecord {
+  uint32_t seq = 0;
+  uint32_t status = 0;
+  uint32_t tag = 0;
+  uint32_t flagged_rows = 0;
+  uint32_t bags_written = 0;
+  std::array<uint8_t, 32> raw{};
+
+  static CompletionRecord decode(const uint8_t* bytes);
+  uint32_t code() const { return status & 0xF; }
+  uint32_t causes() const { return (status >> 16) & 0xFF; }
+  std::string text() const;
+};
+
+// every outcome the specification allows for one job
+struct JobPrediction {
+  uint32_t seq = 0;
+  bool descriptor_read = true;
+  bool irq_on_completion = false;
+  JobDescriptor descriptor;
+  TableDescriptor table;
+  std::set<uint32_t> statuses;
+  uint32_t causes = 0;
+  uint32_t tag = 0;
+  uint32_t flagged_min = 0;
+  uint32_t flagged_max = 0;
+  uint32_t bags_written_min = 0;
+  uint32_t bags_written_max = 0;
+  std::vector<BagOutput> outputs;
+
+  // log entries that must appear exactly when the job is not aborted, and codes that may appear besides
+  std::vector<LogEntry> log_required;
+  std::set<uint32_t> log_optional_codes;
+  std::vector<std::pair<uint64_t, uint64_t>> write_error_ranges;
+
+  // row traffic, for counter checks
+  uint64_t rows = 0;
+  uint64_t row_beats = 0;
+
+  static bool is_abort_status(uint32_t status);
+  // the prediction once the job may also have been aborted by software
+  JobPrediction or_aborted() const;
+  // a job aborted before its descriptor was read
+  static JobPrediction aborted_unread(uint32_t seq);
+  // check a completion record against this prediction; returns an empty string when it fits
+  std::string check_record(const CompletionRecord& record) const;
+};
+
+class Model {
+ public:
+  explicit Model(const MemoryView& memory) : memory_(memory) {}
+
+  void set_table(uint32_t index, const TableDescriptor& table) { tables_.at(index) = table; }
+  const TableDescriptor& table(uint32_t index) const { return tables_.at(index); }
+  void add_error(const ErrorRange& range) { errors_.push_back(range); }
+
+  JobPrediction predict(uint32_t seq, const JobDescriptor& descriptor) const;
+
+  uint32_t validate(const JobDescriptor& descriptor, const TableDescriptor& table) const;
+  uint32_t element(const TableDescriptor& table, const std::vector<uint8_t>& row, uint32_t e) const;
+  bool read_fails(uint64_t address, uint64_t length, uint64_t beat_bytes) const;
+  bool write_fails(uint64_t address, uint64_t length) const;
+
+ private:
+  const MemoryView& memory_;
+  std::array<TableDescriptor, 1024> tables_{};
+  std::vector<ErrorRange> errors_;
+};
+
+}  // namespace mk

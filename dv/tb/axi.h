@@ -1,0 +1,189 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "memory.h"
+#include "model.h"
+
+namespace tb {
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed = 1) : engine_(seed) {}
+  void seed(uint64_t value) { engine_.seed(value); }
+  uint64_t next() { return engine_(); }
+  uint64_t range(uint64_t low, uint64_t high) { return high <= low ? low : low + next() % (high - low + 1); }
+  bool chance(uint32_t percent) { return percent >= 100 || range(0, 99) < percent; }
+  double uniform() { return (next() >> 11) * (1.0 / 9007199254740992.0); }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// raised by any checker; the harness reports it and ends the test
+struct TestFailure {
+  std::string message;
+};
+
+[[noreturn]] void fail(const std::string& message);
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+
+struct Knobs {
+  uint32_t latency_min = 0;
+  uint32_t latency_max = 0;
+  uint32_t ready_percent = 100;  // chance that a ready output is high in a cycle
+  uint32_t valid_percent = 100;  // chance that a pending response is presented in a cycle
+  uint32_t interleave_percent = 50;  // chance of switching to another ready burst between beats
+};
+
+struct AddressChannel {
+  bool valid = false;
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t len = 0;
+  uint32_t size = 0;
+  uint32_t burst = 0;
+  uint32_t cache = 0;
+  uint32_t prot = 0;
+
+  bool same_payload(const AddressChannel& other) const {
+    return id == other.id && address == other.address && len == other.len && size == other.size &&
+           burst == other.burst && cache == other.cache && prot == other.prot;
+  }
+};
+
+struct ReadBurst {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t beats = 0;
+  uint32_t sent = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t ready_cycle = 0;
+};
+
+struct ReadRules {
+  uint32_t beat_bytes = 64;
+  uint32_t required_size = 6;
+  uint32_t max_beats = 64;
+  uint32_t max_outstanding = 256;
+  uint32_t max_per_id = 16;
+};
+
+class ReadSubordinate {
+ public:
+  ReadSubordinate(std::string name, SparseMemory& memory, const std::vector<mk::ErrorRange>& errors,
+                  const ReadRules& rules, Rng& rng);
+
+  Knobs knobs;
+
+  // outputs toward the manager
+  bool arready = false;
+  bool rvalid = false;
+  uint32_t rid = 0;
+  uint32_t rresp = 0;
+  bool rlast = false;
+  std::vector<uint8_t> rdata;
+
+  // one clock edge; ar and rready are the manager outputs just before it
+  void clock(const AddressChannel& ar, bool rready, uint64_t cycle);
+  void reset();
+  size_t outstanding() const { return outstanding_; }
+  size_t outstanding_in(uint64_t base, uint64_t size) const;
+
+  std::function<void(const ReadBurst&, uint64_t cycle)> on_request;
+
+  // data-cycle measurement
+  uint64_t data_cycles = 0;
+  uint64_t first_request_cycle = UINT64_MAX;
+  uint64_t last_data_cycle = 0;
+  uint64_t beats_returned = 0;
+  uint64_t bursts_accepted = 0;
+  size_t max_outstanding = 0;
+  void clear_statistics();
+
+ private:
+  void check_request(const AddressChannel& ar);
+  void choose_beat(uint64_t cycle);
+
+  std::string name_;
+  SparseMemory& memory_;
+  const std::vector<mk::ErrorRange>& errors_;
+  ReadRules rules_;
+  Rng& rng_;
+  std::array<std::deque<ReadBurst>, 16> queues_;
+  size_t outstanding_ = 0;
+  int current_id_ = -1;
+  AddressChannel last_ar_;
+  bool last_ar_stalled_ = false;
+};
+
+struct WriteBurst {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t beats = 0;
+  uint32_t received = 0;
+  uint64_t valid_cycle = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t ready_cycle = 0;
+  uint32_t response = 0;
+  std::vector<uint8_t> data;
+  std::vector<uint32_t> strobes;
+  std::vector<bool> last_flags;
+
+  uint64_t beat_address(uint32_t beat) const { return beat == 0 ? address : (address & ~31ull) + 32ull * beat; }
+};
+
+struct WriteBeat {
+  std::array<uint8_t, 32> data{};
+  uint32_t strobe = 0;
+  bool last = false;
+};
+
+class WriteSubordinate {
+ public:
+  WriteSubordinate(std::string name, SparseMemory& memory, const std::vector<mk::ErrorRange>& errors, Rng& rng);
+
+  Knobs knobs;
+
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  uint32_t bid = 0;
+  uint32_t bresp = 0;
+
+  void clock(const AddressChannel& aw, bool wvalid, const WriteBeat& w, bool bready, uint64_t cycle);
+  void reset();
+  size_t outstanding() const { return open_.size() + responses_outstanding_; }
+
+  // called once every beat of a burst is in, before memory is updated
+  std::function<void(WriteBurst&)> on_data;
+  std::function<void(const WriteBurst&, uint64_t cycle)> on_response;
+
+ private:
+  void check_request(const AddressChannel& aw);
+  void attach(WriteBurst& burst, const WriteBeat& beat);
+  void finish(WriteBurst& burst, uint64_t cycle);
+
+  std::string name_;
+  SparseMemory& memory_;
+  const std::vector<mk::ErrorRange>& errors_;
+  Rng& rng_;
+  std::deque<WriteBurst> open_;
+  std::deque<WriteBeat> early_beats_;
+  std::array<std::deque<WriteBurst>, 16> responses_;
+  size_t responses_outstanding_ = 0;
+  AddressChannel last_aw_;
+  bool last_aw_stalled_ = false;
+  uint64_t aw_valid_since_ = 0;
+  bool last_w_stalled_ = false;
+  WriteBeat last_w_;
+  bool holding_b_ = false;
+};
+
+}  // namespace tb

@@ -1,0 +1,757 @@
+#include "env.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+#include "fp.h"
+
+namespace tb {
+
+namespace {
+
+const uint32_t kF32Specials[] = {0x7FC00000, 0x7F800001, 0xFFC12345, 0x7F800000, 0xFF800000,
+                                 0x00000001, 0x80000003, 0x007FFFFF, 0x00400000, 0x80000000,
+                                 0x00000000, 0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x80812345};
+const uint16_t kF16Specials[] = {0x7E00, 0x7C01, 0xFE00, 0x7C00, 0xFC00, 0x0001, 0x8001,
+                                 0x03FF, 0x8000, 0x0000, 0x7BFF, 0xFBFF, 0x0400, 0x0200};
+const uint16_t kBf16Specials[] = {0x7FC0, 0x7F81, 0xFFC0, 0x7F80, 0xFF80, 0x0001, 0x8001,
+                                  0x007F, 0x8000, 0x0000, 0x7F7F, 0xFF7F, 0x0080, 0x0040};
+
+template <typename T, size_t N>
+T pick(Rng& rng, const T (&values)[N]) {
+  return values[rng.range(0, N - 1)];
+}
+
+uint64_t round_up(uint64_t value, uint64_t align) { return (value + align - 1) / align * align; }
+
+// the unit each log code comes from
+bool source_allowed(uint32_t code, uint32_t source) {
+  switch (code) {
+    case mk::kLogIndexRange:
+    case mk::kLogOffset:
+    case mk::kLogArrayRead:
+      return source == mk::kSourceStreamer;
+    case mk::kLogRowRead:
+      return source == mk::kSourcePort0 || source == mk::kSourcePort1;
+    case mk::kLogOutputWrite:
+      return source == mk::kSourceWriter;
+    default:
+      return source == mk::kSourceJobEngine;
+  }
+}
+
+}  // namespace
+
+Env::Env(Harness& harness) : h(harness), model(harness.memory) {
+  h.control_write.on_data = [this](WriteBurst& burst) { on_write_data(burst); };
+  h.control_write.on_response = [this](const WriteBurst& burst, uint64_t cycle) { on_write_response(burst, cycle); };
+  h.control_read.on_request = [this](const ReadBurst& burst, uint64_t) { on_control_read(burst); };
+  h.cycle_hooks.push_back([this] { consume_hook(); });
+  h.work_pending = [this] {
+    if (halted || h.in_reset()) return false;
+    if (records_.size() >= static_cast<size_t>(cq_head_) + cq_size()) return false;
+    return records_.size() < rung_;
+  };
+}
+
+uint64_t Env::allocate(uint64_t bytes, uint64_t align) {
+  next_address_ = round_up(next_address_, align);
+  const uint64_t address = next_address_;
+  next_address_ += bytes + 256;
+  return address;
+}
+
+uint32_t Env::read(uint32_t address) {
+  const ApbResult result = h.apb_read(address);
+  if (result.error) fail(format("APB read of 0x%04x completed with pslverr", address));
+  return result.data;
+}
+
+void Env::write(uint32_t address, uint32_t value, bool expect_error) {
+  const ApbResult result = h.apb_write(address, value);
+  if (result.error != expect_error)
+    fail(format("APB write of 0x%08x to 0x%04x: pslverr %d, expected %d", value, address, result.error,
+                expect_error));
+}
+
+uint64_t Env::read_counter(uint32_t address) {
+  const uint32_t low = read(address);
+  const uint32_t high = read(address + 4);
+  return low | (static_cast<uint64_t>(high) << 32);
+}
+
+void Env::boot(uint32_t reset_cycles) {
+  h.reset(reset_cycles);
+  h.start_running(3);
+  const uint32_t id = read(reg::kId);
+  if (id != reg::kIdValue) fail(format("ID reads 0x%08x, expected 0x%08x", id, reg::kIdValue));
+}
+
+void Env::configure(uint32_t sq_log, uint32_t cq_log, bool cache) {
+  sq_log_ = sq_log;
+  cq_log_ = cq_log;
+  sq_base_ = allocate(64ull << sq_log, 64);
+  cq_base_ = allocate(32ull << cq_log, 32);
+  write(reg::kSqBaseLo, static_cast<uint32_t>(sq_base_));
+  write(reg::kSqBaseHi, static_cast<uint32_t>(sq_base_ >> 32));
+  write(reg::kSqSize, sq_log);
+  write(reg::kCqBaseLo, static_cast<uint32_t>(cq_base_));
+  write(reg::kCqBaseHi, static_cast<uint32_t>(cq_base_ >> 32));
+  write(reg::kCqSize, cq_log);
+  write(reg::kCacheControl, cache ? 0xFF01u : 0xFF00u);
+  irq_enable_ = reg::kIrqAll;
+  write(reg::kIrqEnable, irq_enable_);
+  enable_ring();
+}
+
+void Env::reset_bookkeeping() {
+  posted_ = 0;
+  rung_ = 0;
+  sq_head_seen_ = 0;
+  cq_head_ = 0;
+  consume_in_flight_ = false;
+  checked_records_ = 0;
+  halted = false;
+  failed_record_writes = 0;
+  records_.clear();
+  record_ack_cycles_.clear();
+  alternatives_.clear();
+  chosen_.clear();
+  outputs_.clear();
+  writes_pending_.clear();
+  writes_seen_.clear();
+  abort_cycle_.clear();
+  job_arrays_.clear();
+  forbidden_reads_.clear();
+  abort_ignored_.clear();
+}
+
+void Env::enable_ring() {
+  write(reg::kControl, 1);
+  reset_bookkeeping();
+}
+
+void Env::disable_ring() { write(reg::kControl, 0); }
+
+void Env::write_table(uint32_t index, const mk::TableDescriptor& descriptor) {
+  for (uint32_t word = 0; word < 8; word++) write(reg::kTable + 32 * index + 4 * word, descriptor.word[word]);
+  model.set_table(index, descriptor);
+}
+
+uint32_t Env::value_bits(uint32_t format, Values values) {
+  const bool special = values == Values::kSpecials && h.rng.chance(15);
+  const uint32_t sign = static_cast<uint32_t>(h.rng.range(0, 1));
+  switch (format) {
+    case mk::kFp16:
+      if (special) return h.rng.chance(30) ? (sign << 15) | h.rng.range(1, 0x3FF) : pick(h.rng, kF16Specials);
+      return (sign << 15) | (h.rng.range(10, 18) << 10) | h.rng.range(0, 0x3FF);
+    case mk::kBf16:
+      if (special) return h.rng.chance(30) ? (sign << 15) | h.rng.range(1, 0x7F) : pick(h.rng, kBf16Specials);
+      return (sign << 15) | (h.rng.range(118, 130) << 7) | h.rng.range(0, 0x7F);
+    default:
+      if (special) return h.rng.chance(30) ? (sign << 31) | h.rng.range(1, 0x7FFFFF) : pick(h.rng, kF32Specials);
+      return (sign << 31) | (h.rng.range(118, 129) << 23) | h.rng.range(0, 0x7FFFFF);
+  }
+}
+
+uint32_t Env::weight_bits(Values values) { return value_bits(mk::kFp32, values); }
+
+void Env::fill_row(const Table& table, uint64_t row, Values values) {
+  const uint32_t dim = table.dim();
+  const uint32_t size = mk::row_bytes(table.format(), dim);
+  std::vector<uint8_t> bytes(size);
+  auto put16 = [&](uint32_t at, uint32_t value) {
+    bytes[at] = static_cast<uint8_t>(value);
+    bytes[at + 1] = static_cast<uint8_t>(value >> 8);
+  };
+  auto put32 = [&](uint32_t at, uint32_t value) {
+    for (int i = 0; i < 4; i++) bytes[at + i] = static_cast<uint8_t>(value >> (8 * i));
+  };
+  switch (table.format()) {
+    case mk::kFp32:
+      for (uint32_t e = 0; e < dim; e++) put32(4 * e, value_bits(mk::kFp32, values));
+      break;
+    case mk::kFp16:
+    case mk::kBf16:
+      for (uint32_t e = 0; e < dim; e++) put16(2 * e, value_bits(table.format(), values));
+      break;
+    case mk::kInt8: {
+      for (uint32_t e = 0; e < dim; e++) bytes[e] = static_cast<uint8_t>(h.rng.next());
+      const bool special = values == Values::kSpecials && h.rng.chance(25);
+      const uint32_t scale = special ? value_bits(mk::kFp32, values)
+                                     : (static_cast<uint32_t>(h.rng.range(0, 1)) << 31) |
+                                           (h.rng.range(115, 124) << 23) | h.rng.range(0, 0x7FFFFF);
+      const uint32_t bias = special ? value_bits(mk::kFp32, values) : value_bits(mk::kFp32, Values::kSmall);
+      put32(dim, scale);
+      put32(dim + 4, bias);
+      break;
+    }
+    case mk::kInt4: {
+      const uint32_t tail = (dim + 1) / 2;
+      for (uint32_t k = 0; k < tail; k++) bytes[k] = static_cast<uint8_t>(h.rng.next());
+      const bool special = values == Values::kSpecials && h.rng.chance(25);
+      const uint32_t scale = special ? value_bits(mk::kFp16, values)
+                                     : (static_cast<uint32_t>(h.rng.range(0, 1)) << 15) |
+                                           (h.rng.range(8, 14) << 10) | h.rng.range(0, 0x3FF);
+      const uint32_t bias = special ? value_bits(mk::kFp16, values) : value_bits(mk::kFp16, Values::kSmall);
+      put16(tail, scale);
+      put16(tail + 2, bias);
+      break;
+    }
+    default:
+      break;
+  }
+  h.memory.write(table.base() + row * table.pitch(), bytes.data(), bytes.size());
+}
+
+Table Env::create_table(uint32_t index, uint64_t rows, uint32_t dim, uint32_t format, uint32_t pitch,
+                        Values values, bool cacheable, uint32_t base_offset) {
+  if (pitch == 0) pitch = static_cast<uint32_t>(round_up(mk::row_bytes(format, dim), 4));
+  Table table;
+  table.index = index;
+  table.region_bytes = rows * pitch + 128;
+  const uint64_t base = allocate(table.region_bytes + base_offset, 64) + base_offset;
+  table.descriptor = mk::TableDescriptor::make(base, rows, pitch, dim, format, cacheable);
+  if (values != Values::kHashed)
+    for (uint64_t row = 0; row < rows; row++) fill_row(table, row, values);
+  write_table(index, table.descriptor);
+  return table;
+}
+
+std::vector<std::vector<uint64_t>> Env::random_bags(uint32_t count, uint32_t min_size, uint32_t max_size,
+                                                    uint64_t rows, uint32_t out_of_range_percent) {
+  std::vector<std::vector<uint64_t>> bags(count);
+  for (auto& bag : bags) {
+    bag.resize(h.rng.range(min_size, max_size));
+    for (auto& index : bag) {
+      if (h.rng.chance(out_of_range_percent) && out_of_range_percent > 0)
+        index = h.rng.chance(50) ? rows + h.rng.range(0, 3) : rows + h.rng.range(0, 0xFFFFFFF);
+      else
+        index = rows ? h.rng.range(0, rows - 1) : 0;
+    }
+  }
+  return bags;
+}
+
+mk::JobDescriptor Env::build_job(const JobSpec& spec) {
+  const Table& table = *spec.table;
+  const uint32_t index_bytes = spec.index64 ? 8 : 4;
+  const uint32_t bags = static_cast<uint32_t>(spec.bags.size());
+  uint64_t total = spec.first_position;
+  for (const auto& bag : spec.bags) total += bag.size();
+
+  mk::JobDescriptor d;
+  d.control = mk::JobDescriptor::make_control(table.index, spec.pooling, spec.output_format, spec.index64,
+                                              spec.abort_rule, spec.irq);
+  d.bags = bags;
+  d.tag = spec.tag ? spec.tag : static_cast<uint32_t>(h.rng.next() | 1);
+
+  // offsets
+  d.offset_base = allocate((bags + 1ull) * index_bytes + 64, 64) + index_bytes * h.rng.range(0, 3);
+  uint64_t position = spec.first_position;
+  for (uint32_t b = 0; b <= bags; b++) {
+    const uint64_t address = d.offset_base + uint64_t(b) * index_bytes;
+    if (spec.index64) h.memory.write64(address, position);
+    else h.memory.write32(address, static_cast<uint32_t>(position));
+    if (b < bags) position += spec.bags[b].size();
+  }
+
+  // indices and weights
+  d.index_base = allocate(total * index_bytes + 64, 64) + index_bytes * h.rng.range(0, 3);
+  if (spec.pooling == mk::kWeightedSum) d.weight_base = allocate(total * 4 + 64, 64) + 4 * h.rng.range(0, 3);
+  else d.weight_base = allocate(64, 64);
+  position = 0;
+  for (uint64_t p = 0; p < spec.first_position; p++, position++) {
+    const uint64_t address = d.index_base + p * index_bytes;
+    if (spec.index64) h.memory.write64(address, ~0ull - p);
+    else h.memory.write32(address, 0xFFFFFFF0u - static_cast<uint32_t>(p));
+  }
+  for (const auto& bag : spec.bags)
+    for (uint64_t index : bag) {
+      const uint64_t address = d.index_base + position * index_bytes;
+      if (spec.index64) h.memory.write64(address, index);
+      else h.memory.write32(address, static_cast<uint32_t>(index));
+      if (spec.pooling == mk::kWeightedSum) h.memory.write32(d.weight_base + position * 4, weight_bits(spec.weights));
+      position++;
+    }
+
+  if (h.options.has("show_bags"))
+    for (uint32_t b = 0; b < bags; b++) {
+      printf("bag %u:", b);
+      for (uint64_t index : spec.bags[b]) printf(index >= table.rows() ? " [%llu]" : " %llu", (unsigned long long)index);
+      printf("\n");
+    }
+
+  // outputs
+  const uint32_t vector_bytes = table.dim() * mk::output_element_bytes(spec.output_format);
+  d.output_stride = static_cast<uint32_t>(round_up(vector_bytes, 4)) + spec.stride_extra;
+  d.output_base = allocate(uint64_t(bags) * d.output_stride + 64, 64) + 4 * h.rng.range(0, 7);
+  return d;
+}
+
+void Env::register_outputs(uint32_t seq, const mk::JobDescriptor& d) {
+  const mk::TableDescriptor& table = model.table(d.table());
+  if (table.dim() < 8 || table.dim() > 1024 || d.output_format() > mk::kOutBf16) return;
+  const uint64_t bytes = uint64_t(table.dim()) * mk::output_element_bytes(d.output_format());
+  if (d.output_stride < bytes || d.bags > (1u << 20)) return;
+  for (uint32_t b = 0; b < d.bags; b++) {
+    OutputRegion region;
+    region.end = d.output_base + uint64_t(b) * d.output_stride + bytes;
+    region.seq = seq;
+    region.bag = b;
+    region.writes.assign(bytes, 0);
+    outputs_[d.output_base + uint64_t(b) * d.output_stride] = std::move(region);
+  }
+}
+
+uint32_t Env::post(const mk::JobDescriptor& descriptor) {
+  const uint64_t start = h.cycle;
+  while (posted_ - sq_head_seen_ >= sq_size()) {
+    if (rung_ != posted_) ring();
+    h.run(40);
+    sq_head_seen_ = read(reg::kSqHead);
+    if (h.cycle - start > 2000000) fail("the submission ring stays full");
+  }
+  const uint32_t seq = posted_;
+  const auto bytes = descriptor.encode();
+  h.memory.write(sq_base_ + 64ull * (seq % sq_size()), bytes.data(), bytes.size());
+  alternatives_[seq] = {model.predict(seq, descriptor)};
+  register_outputs(seq, descriptor);
+  // the positions named by the first and last offsets bound the index and weight arrays
+  const uint32_t index_bytes = descriptor.index_bytes();
+  const mk::JobPrediction& p = alternatives_[seq].front();
+  job_arrays_[seq] = {{descriptor.offset_base, (descriptor.bags + 1ull) * index_bytes}};
+  if (descriptor.bags > 0 && descriptor.bags < (1u << 20)) {
+    auto offset = [&](uint64_t b) {
+      const uint64_t address = descriptor.offset_base + b * index_bytes;
+      return index_bytes == 8 ? h.memory.read64(address) : h.memory.read32(address);
+    };
+    const uint64_t first = offset(0);
+    const uint64_t last = std::max<uint64_t>(first, std::min<uint64_t>(offset(descriptor.bags), first + (1ull << 24)));
+    job_arrays_[seq].push_back({descriptor.index_base + first * index_bytes, (last - first) * index_bytes});
+    if (descriptor.pooling() == mk::kWeightedSum)
+      job_arrays_[seq].push_back({descriptor.weight_base + first * 4, (last - first) * 4});
+  }
+  if (h.verbose) {
+    std::string statuses;
+    for (uint32_t status : p.statuses) statuses += std::string(statuses.empty() ? "" : "|") + mk::status_name(status);
+    printf("[%llu] post job %u: table %u format %u dim %u rows %llu pitch %u, %u bags, %llu indices, pooling %u "
+           "output %u, %s indices, %s rule, expect %s\n",
+           (unsigned long long)h.cycle, seq, descriptor.table(), p.table.format(), p.table.dim(),
+           (unsigned long long)p.table.rows(), p.table.pitch(), descriptor.bags, (unsigned long long)p.rows,
+           descriptor.pooling(), descriptor.output_format(), descriptor.index64() ? "64-bit" : "32-bit",
+           descriptor.abort_rule() ? "abort" : "zero", statuses.c_str());
+  }
+  posted_++;
+  return seq;
+}
+
+void Env::ring() {
+  write(reg::kSqTail, posted_);
+  rung_ = posted_;
+}
+
+void Env::ring_start() {
+  h.apb_wait_idle();
+  const uint32_t value = posted_;
+  h.apb_start(true, reg::kSqTail, value, 0xF, [this, value](const ApbResult& result) {
+    if (result.error) fail("doorbell write completed with pslverr");
+    rung_ = value;
+  });
+}
+
+uint32_t Env::submit(const mk::JobDescriptor& descriptor) {
+  const uint32_t seq = post(descriptor);
+  ring();
+  return seq;
+}
+
+void Env::set_cq_head(uint32_t value) {
+  write(reg::kCqHead, value);
+  cq_head_ = value;
+}
+
+void Env::consume_hook() {
+  if (!auto_consume || consume_in_flight_ || h.apb_busy() || h.in_reset()) return;
+  if (h.cycle % 8 != 0) return;
+
+  // only records acknowledged a few cycles ago are surely counted in CQ_TAIL
+  size_t acknowledged = 0;
+  while (acknowledged < record_ack_cycles_.size() && record_ack_cycles_[acknowledged] + 4 <= h.cycle) acknowledged++;
+  acknowledged = std::min(acknowledged, records_.size());
+  if (acknowledged <= cq_head_) return;
+  const uint32_t value = static_cast<uint32_t>(acknowledged);
+  consume_in_flight_ = true;
+  h.apb_start(true, reg::kCqHead, value, 0xF, [this, value](const ApbResult& result) {
+    consume_in_flight_ = false;
+    if (result.error) fail(format("CQ_HEAD write of %u completed with pslverr", value));
+    cq_head_ = value;
+  });
+}
+
+void Env::wait_records(size_t count, uint64_t limit) {
+  h.run_until([this, count] { return records_.size() >= count && record_ack_cycles_.size() >= count; }, limit,
+              "completion records");
+}
+
+void Env::wait_all(uint64_t limit) {
+  // a doorbell still on the bus sets rung_ when it completes
+  h.apb_wait_idle();
+  wait_records(rung_, limit);
+  h.run(20);
+}
+
+Env::OutputRegion* Env::region_at(uint64_t address, uint64_t* region_base) {
+  auto it = outputs_.upper_bound(address);
+  if (it == outputs_.begin()) return nullptr;
+  --it;
+  if (address >= it->second.end) return nullptr;
+  if (region_base) *region_base = it->first;
+  return &it->second;
+}
+
+void Env::on_control_read(const ReadBurst& burst) {
+  const uint64_t end = burst.address + 32ull * burst.beats;
+  for (const auto& range : forbidden_reads_)
+    if (burst.address < range.first + range.second && range.first < end)
+      fail(format("read of 0x%llx belongs to a job aborted before its fetch", (unsigned long long)burst.address));
+  if (burst.id > 3) fail(format("control read on ID %u", burst.id));
+  if (burst.id == 0 && (burst.address < sq_base_ || end > sq_base_ + 64ull * sq_size()))
+    fail(format("descriptor read at 0x%llx outside the submission ring", (unsigned long long)burst.address));
+}
+
+void Env::on_write_data(WriteBurst& burst) {
+  if (burst.id == 0) {
+    const size_t k = records_.size() + failed_record_writes;
+    const uint64_t slot = cq_base_ + 32ull * (k % cq_size());
+    if (burst.beats != 1 || burst.address != slot || burst.strobes[0] != 0xFFFFFFFFu)
+      fail(format("completion write at 0x%llx len %u strobe 0x%08x, expected one full beat at 0x%llx",
+                  (unsigned long long)burst.address, burst.beats - 1, burst.strobes[0],
+                  (unsigned long long)slot));
+    if (k >= static_cast<size_t>(cq_head_) + cq_size())
+      fail(format("completion record %zu written over an unconsumed record (CQ_HEAD %u)", k, cq_head_));
+    const mk::CompletionRecord record = mk::CompletionRecord::decode(burst.data.data());
+    if (writes_pending_[record.seq] != 0)
+      fail(format("completion of job %u written before its output writes were acknowledged", record.seq));
+    if (h.verbose) printf("[%llu] completion %s\n", (unsigned long long)h.cycle, record.text().c_str());
+    if (burst.response != 0) {
+      failed_record_writes++;
+      return;
+    }
+    records_.push_back(record);
+    return;
+  }
+
+  std::set<uint32_t> jobs;
+  for (uint32_t beat = 0; beat < burst.beats; beat++) {
+    const uint64_t lane_base = burst.beat_address(beat) & ~31ull;
+    for (uint32_t lane = 0; lane < 32; lane++) {
+      if (!(burst.strobes[beat] >> lane & 1)) continue;
+      const uint64_t address = lane_base + lane;
+      uint64_t base = 0;
+      OutputRegion* region = region_at(address, &base);
+      if (!region) fail(format("output write to 0x%llx outside every output vector", (unsigned long long)address));
+      if (++region->writes[address - base] > 1)
+        fail(format("output byte 0x%llx of job %u bag %u written twice", (unsigned long long)address, region->seq,
+                    region->bag));
+      jobs.insert(region->seq);
+    }
+  }
+  for (uint32_t seq : jobs) {
+    writes_pending_[seq]++;
+    writes_seen_[seq]++;
+    auto abort = abort_cycle_.find(seq);
+    if (abort != abort_cycle_.end() && burst.valid_cycle > abort->second)
+      fail(format("output write of job %u issued in cycle %llu after its abort in cycle %llu", seq,
+                  (unsigned long long)burst.valid_cycle, (unsigned long long)abort->second));
+  }
+}
+
+void Env::on_write_response(const WriteBurst& burst, uint64_t cycle) {
+  if (burst.id == 0) {
+    if (burst.response == 0) record_ack_cycles_.push_back(cycle);
+    return;
+  }
+  std::set<uint32_t> jobs;
+  for (uint32_t beat = 0; beat < burst.beats; beat++) {
+    const uint64_t lane_base = burst.beat_address(beat) & ~31ull;
+    for (uint32_t lane = 0; lane < 32; lane++)
+      if (burst.strobes[beat] >> lane & 1) {
+        OutputRegion* region = region_at(lane_base + lane, nullptr);
+        if (region) jobs.insert(region->seq);
+      }
+  }
+  for (uint32_t seq : jobs) writes_pending_[seq]--;
+}
+
+AbortResult Env::abort_job(uint32_t seq) {
+  AbortResult result;
+  const ApbResult write_result = h.apb_write(reg::kAbortJob, seq);
+  result.error = write_result.error;
+  result.cycle = write_result.end_cycle;
+  const size_t records_at_abort = records_.size();
+  const uint32_t status = read(reg::kAbortStatus);
+  result.outcome = status & 3;
+  result.held = (status >> 4) & 7;
+  if (result.error != (result.outcome == reg::kAbortRejected))
+    fail(format("ABORT_JOB %u: pslverr %d but ABORT_STATUS outcome %u", seq, result.error, result.outcome));
+
+  auto it = alternatives_.find(seq);
+  switch (result.outcome) {
+    case reg::kAbortTaken:
+      if (it == alternatives_.end() || seq >= rung_) fail(format("abort of job %u taken but it was never posted", seq));
+      if (records_at_abort > seq) fail(format("abort of job %u taken after its record was written", seq));
+      for (auto& alternative : it->second) alternative = alternative.or_aborted();
+      abort_cycle_[seq] = result.cycle;
+      break;
+    case reg::kAbortHeld:
+      if (it == alternatives_.end() || seq >= rung_) fail(format("abort of job %u held but it was never posted", seq));
+      it->second = {mk::JobPrediction::aborted_unread(seq)};
+      abort_cycle_[seq] = result.cycle;
+      for (const auto& range : job_arrays_[seq]) forbid_reads(range.first, range.second);
+      break;
+    case reg::kAbortIgnored:
+      abort_ignored_.insert(seq);
+      break;
+    default:
+      break;
+  }
+  if (h.verbose)
+    printf("[%llu] abort job %u taken in cycle %llu: outcome %u held %u, row reads in flight %zu, output bursts "
+           "%d with %d unacknowledged\n",
+           (unsigned long long)h.cycle, seq, (unsigned long long)result.cycle, result.outcome, result.held,
+           h.row[0].outstanding() + h.row[1].outstanding(), writes_seen_[seq], writes_pending_[seq]);
+  return result;
+}
+
+AbortResult Env::abort_queue() {
+  AbortResult result;
+  const uint32_t tail = rung_;
+  const ApbResult write_result = h.apb_write(reg::kAbortQueue, 1);
+  result.error = write_result.error;
+  result.cycle = write_result.end_cycle;
+  if (result.error) fail("ABORT_QUEUE completed with pslverr");
+  const uint32_t status = read(reg::kAbortStatus);
+  if ((status & 3) != reg::kAbortTaken) fail(format("ABORT_STATUS 0x%08x after a queue abort, expected taken", status));
+  for (uint32_t seq = static_cast<uint32_t>(records_.size()); seq < tail; seq++) {
+    auto& alternatives = alternatives_[seq];
+    const mk::JobPrediction normal = alternatives.front();
+    alternatives = {normal, normal.or_aborted(), mk::JobPrediction::aborted_unread(seq)};
+    abort_cycle_[seq] = result.cycle;
+  }
+  return result;
+}
+
+const mk::JobPrediction* Env::matching(uint32_t seq, const mk::CompletionRecord& record, std::string* why) const {
+  auto it = alternatives_.find(seq);
+  if (it == alternatives_.end()) {
+    *why = "no job was posted with this sequence number";
+    return nullptr;
+  }
+  for (const mk::JobPrediction& alternative : it->second) {
+    const std::string problem = alternative.check_record(record);
+    if (problem.empty()) return &alternative;
+    if (why->empty()) *why = problem;
+  }
+  return nullptr;
+}
+
+void Env::check_outputs(const mk::JobPrediction& p) {
+  const uint32_t element_bytes = mk::output_element_bytes(p.descriptor.output_format());
+  for (size_t b = 0; b < p.outputs.size(); b++) {
+    const mk::BagOutput& out = p.outputs[b];
+    if (out.write_error) continue;
+    std::vector<uint8_t> seen(out.bytes.size());
+    h.memory.read(out.address, seen.data(), seen.size());
+    uint64_t base = 0;
+    OutputRegion* region = region_at(out.address, &base);
+    if (region)
+      for (size_t i = 0; i < region->writes.size(); i++)
+        if (region->writes[i] != 1)
+          fail(format("job %u bag %zu: output byte %zu written %u times", p.seq, b, i, region->writes[i]));
+    if (seen == out.bytes) continue;
+    std::string detail;
+    int shown = 0;
+    for (size_t e = 0; e < out.bytes.size() / element_bytes && shown < 4; e++) {
+      uint32_t expected = 0;
+      uint32_t actual = 0;
+      for (uint32_t i = 0; i < element_bytes; i++) {
+        expected |= uint32_t(out.bytes[e * element_bytes + i]) << (8 * i);
+        actual |= uint32_t(seen[e * element_bytes + i]) << (8 * i);
+      }
+      if (expected == actual) continue;
+      detail += format(" element %zu expected 0x%0*x seen 0x%0*x;", e, 2 * element_bytes, expected,
+                       2 * element_bytes, actual);
+      shown++;
+    }
+    fail(format("job %u (table %u format %u dim %u pooling %u output %u) bag %zu at 0x%llx mismatch:%s", p.seq,
+                p.descriptor.table(), p.table.format(), p.table.dim(), p.descriptor.pooling(),
+                p.descriptor.output_format(), b, (unsigned long long)out.address, detail.c_str()));
+  }
+}
+
+LogContents Env::drain_log() {
+  LogContents log;
+  const uint32_t status = read(reg::kLogStatus);
+  const uint32_t count = status & 0x3F;
+  log.overflow = (status >> 8) & 1;
+  log.dropped = status >> 16;
+  if (count > 32) fail(format("LOG_STATUS reports %u entries, above 32", count));
+  for (uint32_t i = 0; i < count; i++) {
+    mk::LogEntry entry;
+    const uint32_t word0 = read(reg::kLogEntry0);
+    entry.code = word0 & 0xF;
+    entry.source = (word0 >> 4) & 0xF;
+    entry.seq = read(reg::kLogEntry1);
+    entry.detail = read(reg::kLogEntry2) | (uint64_t(read(reg::kLogEntry3)) << 32);
+    if (word0 & 0xFFFFFF00u) fail(format("LOG_ENTRY0 reserved bits set: 0x%08x", word0));
+    log.entries.push_back(entry);
+    write(reg::kLogPop, 1);
+  }
+  const uint32_t after = read(reg::kLogStatus);
+  if ((after & 0x3F) != 0) fail(format("error log not empty after %u pops: LOG_STATUS 0x%08x", count, after));
+  for (uint32_t address = reg::kLogEntry0; address <= reg::kLogEntry3; address += 4)
+    if (read(address) != 0) fail(format("LOG_ENTRY word 0x%04x not zero with the log empty", address));
+  if (log.overflow) write(reg::kLogStatus, 1u << 8);
+  if (h.verbose)
+    for (const auto& entry : log.entries) printf("log: %s\n", entry.text().c_str());
+  return log;
+}
+
+void Env::check_log(const LogContents& log) {
+  // once entries were dropped, the kept ones are the oldest in an order that depends on timing
+  const bool overflowed = log.overflow || log.dropped;
+  std::vector<mk::LogEntry> required;
+  std::map<uint32_t, uint32_t> cause_code;
+  std::map<std::pair<uint32_t, uint32_t>, uint32_t> seen;
+  for (size_t k = checked_records_; k < records_.size(); k++) {
+    const mk::CompletionRecord& record = records_[k];
+    const mk::JobPrediction* p = chosen_.at(record.seq);
+    const uint32_t status = record.code();
+    if (mk::JobPrediction::is_abort_status(status))
+      required.push_back({mk::kLogJobAborted, mk::kSourceJobEngine, record.seq, status});
+    else
+      required.insert(required.end(), p->log_required.begin(), p->log_required.end());
+
+    // the event that ended or marked the job must be logged at least once
+    if (status == mk::kStatusIndexError) cause_code[record.seq] = mk::kLogIndexRange;
+    if (status == mk::kStatusReadError) cause_code[record.seq] = mk::kLogRowRead;
+    if (status == mk::kStatusOffsetError) cause_code[record.seq] = mk::kLogOffset;
+    if (status == mk::kStatusArrayError) cause_code[record.seq] = mk::kLogArrayRead;
+    if (status == mk::kStatusWriteError) cause_code[record.seq] = mk::kLogOutputWrite;
+  }
+  for (const mk::LogEntry& entry : log.entries) {
+    if (!source_allowed(entry.code, entry.source)) fail("log entry from an unexpected source: " + entry.text());
+    auto match = std::find_if(required.begin(), required.end(), [&](const mk::LogEntry& r) {
+      return r.code == entry.code && r.seq == entry.seq && r.detail == entry.detail;
+    });
+    if (match != required.end()) {
+      required.erase(match);
+      seen[{entry.seq, entry.code}]++;
+      continue;
+    }
+    auto chosen = chosen_.find(entry.seq);
+    if (chosen != chosen_.end() && chosen->second->log_optional_codes.count(entry.code)) {
+      if (entry.code == mk::kLogOutputWrite) {
+        bool inside = false;
+        for (const auto& range : chosen->second->write_error_ranges)
+          inside |= entry.detail + 32 > range.first && entry.detail < range.first + range.second;
+        if (!inside) fail("output write error logged at an address outside the failing vectors: " + entry.text());
+      }
+      if (entry.code == mk::kLogArrayRead) {
+        bool inside = false;
+        for (const auto& range : job_arrays_[entry.seq])
+          inside |= entry.detail >= (range.first & ~31ull) && entry.detail < range.first + range.second;
+        if (entry.detail % 32 || !inside) fail("array read error logged with a wrong address: " + entry.text());
+        if (seen[{entry.seq, entry.code}]) fail("array read error logged twice for one job: " + entry.text());
+      }
+      seen[{entry.seq, entry.code}]++;
+      continue;
+    }
+    fail("unexpected error log entry: " + entry.text());
+  }
+  if (overflowed) {
+    if (log.entries.size() != 32) fail(format("error log overflowed with %zu entries kept", log.entries.size()));
+    if (required.size() > log.dropped)
+      fail(format("%zu expected log entries missing with only %u dropped", required.size(), log.dropped));
+    return;
+  }
+  if (!required.empty()) fail("missing error log entry: " + required.front().text());
+  for (const auto& [seq, code] : cause_code)
+    if (!seen[{seq, code}]) fail(format("job %u: no error log entry with code %u for its status", seq, code));
+}
+
+void Env::check_irq_and_clear(bool check_log_bit) {
+  bool completion_irq = false;
+  bool job_error = false;
+  for (size_t k = checked_records_; k < records_.size(); k++) {
+    const mk::JobPrediction* p = chosen_.at(records_[k].seq);
+    if (p->descriptor_read && p->irq_on_completion) completion_irq = true;
+    const uint32_t code = records_[k].code();
+    if (code != mk::kStatusOk && code != mk::kStatusOkFlagged) job_error = true;
+  }
+  const uint32_t status = read(reg::kIrqStatus);
+  const bool pin = h.irq();
+  auto expect = [&](uint32_t bit, bool expected, const char* name) {
+    if (((status & bit) != 0) != expected)
+      fail(format("IRQ_STATUS 0x%02x: %s is %d, expected %d", status, name, (status & bit) != 0, expected));
+  };
+  expect(reg::kIrqCompletion, completion_irq, "COMPLETION");
+  expect(reg::kIrqJobError, job_error, "JOB_ERROR");
+  expect(reg::kIrqQueueHalt, halted, "QUEUE_HALT");
+  expect(reg::kIrqAbortIgnored, !abort_ignored_.empty(), "ABORT_IGNORED");
+  if (check_log_bit) expect(reg::kIrqLog, log_entries_seen_ != 0, "LOG");
+  if (pin != ((status & irq_enable_) != 0))
+    fail(format("irq pin %d with IRQ_STATUS 0x%02x and IRQ_ENABLE 0x%02x", pin, status, irq_enable_));
+  write(reg::kIrqStatus, status);
+  h.run(4);
+  const uint32_t after = read(reg::kIrqStatus);
+  if (after & status & ~reg::kIrqWayChange) fail(format("IRQ_STATUS 0x%02x not cleared by writing 1s", after));
+  h.run(2);
+  if (h.irq() != ((after & irq_enable_) != 0)) fail("irq pin does not follow IRQ_STATUS after clearing");
+  abort_ignored_.clear();
+}
+
+void Env::check_idle_registers() {
+  const uint32_t status = read(reg::kStatus);
+  if (status & reg::kStatusBusy) fail(format("STATUS 0x%08x: BUSY with every job complete", status));
+  if (((status & reg::kStatusHalted) != 0) != halted) fail(format("STATUS 0x%08x: HALTED is wrong", status));
+  const uint32_t cq_tail = read(reg::kCqTail);
+  if (cq_tail != records_.size() + failed_record_writes && !halted)
+    fail(format("CQ_TAIL %u, expected %zu", cq_tail, records_.size()));
+  if (!halted) {
+    const uint32_t sq_head = read(reg::kSqHead);
+    if (sq_head != rung_) fail(format("SQ_HEAD %u, expected %u", sq_head, rung_));
+  }
+}
+
+void Env::check_all(bool check_log_contents) {
+  for (size_t k = checked_records_; k < records_.size(); k++) {
+    const mk::CompletionRecord& record = records_[k];
+    if (record.seq != k) fail(format("record %zu carries seq %u: records must come in sequence order", k, record.seq));
+    std::string why;
+    const mk::JobPrediction* p = matching(record.seq, record, &why);
+    if (!p) fail(format("completion record %s: %s", record.text().c_str(), why.c_str()));
+    chosen_[record.seq] = p;
+    const uint32_t code = record.code();
+    if (code == mk::kStatusOk || code == mk::kStatusOkFlagged || code == mk::kStatusWriteError) check_outputs(*p);
+    if (code == mk::kStatusInvalid)
+      for (const auto& [base, region] : outputs_)
+        if (region.seq == record.seq)
+          for (uint8_t count : region.writes)
+            if (count) fail(format("invalid job %u wrote output bytes", record.seq));
+  }
+  for (const auto& [seq, pending] : writes_pending_)
+    if (pending != 0) fail(format("job %u has %d output writes without a response", seq, pending));
+  if (check_log_contents) {
+    const LogContents log = drain_log();
+    log_entries_seen_ = log.entries.size();
+    check_log(log);
+  }
+  check_irq_and_clear(check_log_contents);
+  check_idle_registers();
+  checked_records_ = records_.size();
+}
+
+}  // namespace tb

@@ -1,0 +1,226 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "model.h"
+
+namespace tb {
+
+namespace reg {
+constexpr uint32_t kId = 0x0000;
+constexpr uint32_t kControl = 0x0004;
+constexpr uint32_t kStatus = 0x0008;
+constexpr uint32_t kSqBaseLo = 0x0010;
+constexpr uint32_t kSqBaseHi = 0x0014;
+constexpr uint32_t kSqSize = 0x0018;
+constexpr uint32_t kSqTail = 0x001C;
+constexpr uint32_t kSqHead = 0x0020;
+constexpr uint32_t kCqBaseLo = 0x0030;
+constexpr uint32_t kCqBaseHi = 0x0034;
+constexpr uint32_t kCqSize = 0x0038;
+constexpr uint32_t kCqHead = 0x003C;
+constexpr uint32_t kCqTail = 0x0040;
+constexpr uint32_t kAbortJob = 0x0050;
+constexpr uint32_t kAbortQueue = 0x0054;
+constexpr uint32_t kAbortStatus = 0x0058;
+constexpr uint32_t kIrqStatus = 0x0060;
+constexpr uint32_t kIrqEnable = 0x0064;
+constexpr uint32_t kLogStatus = 0x0070;
+constexpr uint32_t kLogEntry0 = 0x0074;
+constexpr uint32_t kLogEntry1 = 0x0078;
+constexpr uint32_t kLogEntry2 = 0x007C;
+constexpr uint32_t kLogEntry3 = 0x0080;
+constexpr uint32_t kLogPop = 0x0084;
+constexpr uint32_t kCountBytes = 0x0090;
+constexpr uint32_t kCountHits = 0x0098;
+constexpr uint32_t kCountCoalesced = 0x00A0;
+constexpr uint32_t kCountStalls = 0x00A8;
+constexpr uint32_t kCountClear = 0x00B0;
+constexpr uint32_t kCacheControl = 0x00C0;
+constexpr uint32_t kCacheStatus = 0x00C4;
+constexpr uint32_t kCacheInvalidate = 0x00C8;
+constexpr uint32_t kPowerControl = 0x00D0;
+constexpr uint32_t kPowerStatus = 0x00D4;
+constexpr uint32_t kTable = 0x8000;
+
+constexpr uint32_t kIdValue = 0x4D4B0100;
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusHalted = 1u << 1;
+constexpr uint32_t kStatusStopped = 1u << 2;
+constexpr uint32_t kStatusHeldFull = 1u << 3;
+constexpr uint32_t kStatusWayChangeBusy = 1u << 4;
+
+constexpr uint32_t kIrqCompletion = 1u << 0;
+constexpr uint32_t kIrqJobError = 1u << 1;
+constexpr uint32_t kIrqQueueHalt = 1u << 2;
+constexpr uint32_t kIrqLog = 1u << 3;
+constexpr uint32_t kIrqAbortIgnored = 1u << 4;
+constexpr uint32_t kIrqWayChange = 1u << 5;
+constexpr uint32_t kIrqAll = 0x3F;
+
+constexpr uint32_t kAbortTaken = 0;
+constexpr uint32_t kAbortHeld = 1;
+constexpr uint32_t kAbortIgnored = 2;
+constexpr uint32_t kAbortRejected = 3;
+}  // namespace reg
+
+// how element values are drawn
+enum class Values { kSmall, kSpecials, kHashed };
+
+struct Table {
+  uint32_t index = 0;
+  mk::TableDescriptor descriptor;
+  uint64_t region_bytes = 0;
+
+  uint32_t dim() const { return descriptor.dim(); }
+  uint32_t format() const { return descriptor.format(); }
+  uint64_t rows() const { return descriptor.rows(); }
+  uint64_t base() const { return descriptor.base(); }
+  uint32_t pitch() const { return descriptor.pitch(); }
+};
+
+struct JobSpec {
+  const Table* table = nullptr;
+  uint32_t pooling = mk::kSum;
+  uint32_t output_format = mk::kOutFp32;
+  bool index64 = false;
+  bool abort_rule = false;
+  bool irq = false;
+  std::vector<std::vector<uint64_t>> bags;
+  Values weights = Values::kSmall;
+  uint32_t stride_extra = 0;
+  uint64_t first_position = 0;
+  uint32_t tag = 0;
+};
+
+struct AbortResult {
+  bool error = false;
+  uint32_t outcome = 0;
+  uint32_t held = 0;
+  uint64_t cycle = 0;
+};
+
+struct LogContents {
+  std::vector<mk::LogEntry> entries;
+  uint32_t dropped = 0;
+  bool overflow = false;
+};
+
+class Env {
+ public:
+  explicit Env(Harness& harness);
+
+  Harness& h;
+  mk::Model model;
+
+  // memory layout
+  uint64_t allocate(uint64_t bytes, uint64_t align = 64);
+
+  // registers
+  uint32_t read(uint32_t address);
+  void write(uint32_t address, uint32_t value, bool expect_error = false);
+  uint64_t read_counter(uint32_t address);
+
+  // bring-up
+  void boot(uint32_t reset_cycles = 8);
+  void configure(uint32_t sq_log = 8, uint32_t cq_log = 8, bool cache = false);
+  void enable_ring();
+  void disable_ring();
+  void write_table(uint32_t index, const mk::TableDescriptor& descriptor);
+  Table create_table(uint32_t index, uint64_t rows, uint32_t dim, uint32_t format, uint32_t pitch = 0,
+                     Values values = Values::kSmall, bool cacheable = false, uint32_t base_offset = 0);
+  void fill_row(const Table& table, uint64_t row, Values values);
+
+  // jobs
+  mk::JobDescriptor build_job(const JobSpec& spec);
+  uint32_t post(const mk::JobDescriptor& descriptor);
+  void ring();
+  // rings without waiting, for a doorbell that the block may hold
+  void ring_start();
+  uint32_t submit(const mk::JobDescriptor& descriptor);
+  void wait_all(uint64_t limit = 2000000);
+  void wait_records(size_t count, uint64_t limit = 2000000);
+  size_t record_count() const { return records_.size(); }
+  const mk::CompletionRecord& record(size_t k) const { return records_.at(k); }
+  uint32_t posted() const { return posted_; }
+  const mk::JobPrediction& prediction(uint32_t seq) const { return alternatives_.at(seq).front(); }
+
+  // aborts
+  AbortResult abort_job(uint32_t seq);
+  AbortResult abort_queue();
+
+  // checks
+  void check_all(bool check_log_contents = true);
+  LogContents drain_log();
+  void check_log(const LogContents& log);
+  void check_irq_and_clear(bool check_log_bit);
+  void check_idle_registers();
+  uint64_t row_beats_returned() const { return h.row[0].beats_returned + h.row[1].beats_returned; }
+
+  // generators
+  uint32_t value_bits(uint32_t format, Values values);
+  uint32_t weight_bits(Values values);
+  std::vector<std::vector<uint64_t>> random_bags(uint32_t count, uint32_t min_size, uint32_t max_size,
+                                                 uint64_t rows, uint32_t out_of_range_percent = 0);
+
+  bool auto_consume = true;
+  bool halted = false;
+  size_t failed_record_writes = 0;
+  void set_cq_head(uint32_t value);
+  uint64_t sq_base() const { return sq_base_; }
+  uint32_t sq_size() const { return 1u << sq_log_; }
+  uint32_t cq_size() const { return 1u << cq_log_; }
+  void reset_bookkeeping();
+  // fail on any read of these ranges (arrays of a job aborted before its fetch)
+  void forbid_reads(uint64_t base, uint64_t size) { forbidden_reads_.push_back({base, size}); }
+
+ private:
+  struct OutputRegion {
+    uint64_t end = 0;
+    uint32_t seq = 0;
+    uint32_t bag = 0;
+    std::vector<uint8_t> writes;
+  };
+
+  void on_write_data(WriteBurst& burst);
+  void on_write_response(const WriteBurst& burst, uint64_t cycle);
+  void on_control_read(const ReadBurst& burst);
+  void consume_hook();
+  void register_outputs(uint32_t seq, const mk::JobDescriptor& descriptor);
+  OutputRegion* region_at(uint64_t address, uint64_t* region_base);
+  const mk::JobPrediction* matching(uint32_t seq, const mk::CompletionRecord& record, std::string* why) const;
+  void check_outputs(const mk::JobPrediction& prediction);
+
+  uint64_t next_address_ = 0x100000000ull;
+  uint64_t sq_base_ = 0;
+  uint64_t cq_base_ = 0;
+  uint32_t sq_log_ = 8;
+  uint32_t cq_log_ = 8;
+  uint32_t posted_ = 0;
+  uint32_t rung_ = 0;
+  uint32_t sq_head_seen_ = 0;
+  uint32_t cq_head_ = 0;
+  bool consume_in_flight_ = false;
+  uint32_t irq_enable_ = 0;
+  size_t checked_records_ = 0;
+  size_t log_entries_seen_ = 0;
+
+  std::vector<mk::CompletionRecord> records_;
+  std::vector<uint64_t> record_ack_cycles_;
+  std::map<uint32_t, std::vector<mk::JobPrediction>> alternatives_;
+  std::map<uint32_t, const mk::JobPrediction*> chosen_;
+  std::map<uint64_t, OutputRegion> outputs_;
+  std::map<uint32_t, int> writes_pending_;
+  std::map<uint32_t, int> writes_seen_;
+  std::map<uint32_t, uint64_t> abort_cycle_;
+  std::map<uint32_t, std::vector<std::pair<uint64_t, uint64_t>>> job_arrays_;
+  std::vector<std::pair<uint64_t, uint64_t>> forbidden_reads_;
+  std::set<uint32_t> abort_ignored_;
+};
+
+}  // namespace tb

@@ -1,0 +1,433 @@
+#include "harness.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+#include "Vmk_emb.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace tb {
+
+namespace {
+
+ReadRules row_rules() {
+  ReadRules rules;
+  rules.beat_bytes = 64;
+  rules.required_size = 6;
+  rules.max_beats = 64;
+  rules.max_outstanding = 256;
+  rules.max_per_id = 16;
+  return rules;
+}
+
+ReadRules control_rules() {
+  ReadRules rules;
+  rules.beat_bytes = 32;
+  rules.required_size = 5;
+  rules.max_beats = 16;
+  rules.max_outstanding = 1024;
+  rules.max_per_id = 1024;
+  return rules;
+}
+
+template <size_t Words>
+void load_wide(VlWide<Words>& wide, const uint8_t* bytes) {
+  for (size_t i = 0; i < Words; i++)
+    wide[i] = bytes[4 * i] | (bytes[4 * i + 1] << 8) | (bytes[4 * i + 2] << 16) |
+              (static_cast<uint32_t>(bytes[4 * i + 3]) << 24);
+}
+
+template <size_t Words>
+void store_wide(const VlWide<Words>& wide, uint8_t* bytes) {
+  for (size_t i = 0; i < Words; i++)
+    for (int b = 0; b < 4; b++) bytes[4 * i + b] = static_cast<uint8_t>(wide[i] >> (8 * b));
+}
+
+}  // namespace
+
+Options Options::parse(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string argument = argv[i];
+    if (argument.rfind("+verilator", 0) == 0 || argument[0] != '+') continue;
+    const size_t equals = argument.find('=');
+    if (equals == std::string::npos) options.values[argument.substr(1)] = "1";
+    else options.values[argument.substr(1, equals - 1)] = argument.substr(equals + 1);
+  }
+  options.test = options.get("test", "");
+  options.seed = options.number("seed", 1);
+  return options;
+}
+
+std::string Options::get(const std::string& key, const std::string& fallback) const {
+  auto it = values.find(key);
+  return it == values.end() ? fallback : it->second;
+}
+
+uint64_t Options::number(const std::string& key, uint64_t fallback) const {
+  auto it = values.find(key);
+  return it == values.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
+}
+
+Knobs knobs_for(const std::string& profile) {
+  Knobs knobs;
+  if (profile == "zero") {
+    knobs.latency_min = knobs.latency_max = 0;
+  } else if (profile == "short") {
+    knobs.latency_min = 1;
+    knobs.latency_max = 20;
+    knobs.ready_percent = 70;
+    knobs.valid_percent = 80;
+  } else if (profile == "perf") {
+    knobs.latency_min = 200;
+    knobs.latency_max = 264;
+  } else if (profile == "lat200" || profile == "lat264") {
+    knobs.latency_min = knobs.latency_max = profile == "lat200" ? 200 : 264;
+  } else if (profile == "long") {
+    knobs.latency_min = 200;
+    knobs.latency_max = 264;
+    knobs.ready_percent = 80;
+    knobs.valid_percent = 90;
+  } else if (profile == "fast") {
+    knobs.latency_min = 0;
+    knobs.latency_max = 4;
+  } else {
+    fail("unknown latency profile " + profile);
+  }
+  return knobs;
+}
+
+Harness::Harness(const Options& options_in, int argc, char** argv)
+    : options(options_in),
+      rng(options_in.seed * 0x9E3779B97F4A7C15ull + 17),
+      memory(options_in.seed),
+      row{ReadSubordinate("row manager 0", memory, errors, row_rules(), rng),
+          ReadSubordinate("row manager 1", memory, errors, row_rules(), rng)},
+      control_read("control manager read", memory, errors, control_rules(), rng),
+      control_write("control manager write", memory, errors, rng),
+      context_(new VerilatedContext) {
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  top_.reset(new Vmk_emb(context_.get(), "mk_emb"));
+  verbose = options.has("verbose");
+  watchdog_cycles = options.number("watchdog", watchdog_cycles);
+  set_knobs(knobs_for(options.get("latency", "short")));
+}
+
+Harness::~Harness() {
+  trace_stop();
+#if VM_TRACE
+  delete trace_;
+#endif
+  if (top_) top_->final();
+}
+
+void Harness::finish() {
+  trace_stop();
+  top_->final();
+}
+
+void Harness::trace_start() {
+#if VM_TRACE
+  if (!options.has("vcd") || tracing_) return;
+  if (!trace_) {
+    context_->traceEverOn(true);
+    trace_ = new VerilatedVcdC;
+    top_->trace(trace_, 99);
+    trace_->open(options.get("vcd", "").c_str());
+  }
+  tracing_ = true;
+  printf("trace from cycle %llu\n", (unsigned long long)cycle);
+#endif
+}
+
+void Harness::trace_stop() {
+#if VM_TRACE
+  if (!tracing_) return;
+  tracing_ = false;
+  trace_->flush();
+  printf("trace to cycle %llu\n", (unsigned long long)cycle);
+#endif
+}
+
+void Harness::set_knobs(const Knobs& base) {
+  Knobs knobs = base;
+  if (options.has("ready")) knobs.ready_percent = static_cast<uint32_t>(options.number("ready", 100));
+  if (options.has("valid")) knobs.valid_percent = static_cast<uint32_t>(options.number("valid", 100));
+  row[0].knobs = row[1].knobs = control_read.knobs = control_write.knobs = knobs;
+}
+
+void Harness::drive_inputs() {
+  Vmk_emb& t = *top_;
+  t.rst_n = rst_n_;
+  t.qreqn = qreqn_;
+
+  t.psel = apb_state_ != ApbState::kIdle;
+  t.penable = apb_state_ == ApbState::kAccess;
+  t.pwrite = apb_write_;
+  t.paddr = apb_address_;
+  t.pwdata = apb_data_;
+  t.pstrb = apb_strobe_;
+  t.pprot = 0;
+
+  t.m0_arready = row[0].arready;
+  t.m0_rvalid = row[0].rvalid;
+  t.m0_rid = row[0].rid;
+  t.m0_rresp = row[0].rresp;
+  t.m0_rlast = row[0].rlast;
+  load_wide(t.m0_rdata, row[0].rdata.data());
+
+  t.m1_arready = row[1].arready;
+  t.m1_rvalid = row[1].rvalid;
+  t.m1_rid = row[1].rid;
+  t.m1_rresp = row[1].rresp;
+  t.m1_rlast = row[1].rlast;
+  load_wide(t.m1_rdata, row[1].rdata.data());
+
+  t.mc_arready = control_read.arready;
+  t.mc_rvalid = control_read.rvalid;
+  t.mc_rid = control_read.rid;
+  t.mc_rresp = control_read.rresp;
+  t.mc_rlast = control_read.rlast;
+  load_wide(t.mc_rdata, control_read.rdata.data());
+
+  t.mc_awready = control_write.awready;
+  t.mc_wready = control_write.wready;
+  t.mc_bvalid = control_write.bvalid;
+  t.mc_bid = control_write.bid;
+  t.mc_bresp = control_write.bresp;
+}
+
+void Harness::sample_and_check() {
+  const Vmk_emb& t = *top_;
+  auto read_address = [](AddressChannel& ar, bool valid, uint32_t id, uint64_t address, uint32_t len, uint32_t size,
+                         uint32_t burst, uint32_t cache, uint32_t prot) {
+    ar.valid = valid;
+    ar.id = id;
+    ar.address = address;
+    ar.len = len;
+    ar.size = size;
+    ar.burst = burst;
+    ar.cache = cache;
+    ar.prot = prot;
+  };
+  read_address(ar_[0], t.m0_arvalid, t.m0_arid, t.m0_araddr, t.m0_arlen, t.m0_arsize, t.m0_arburst, t.m0_arcache,
+               t.m0_arprot);
+  read_address(ar_[1], t.m1_arvalid, t.m1_arid, t.m1_araddr, t.m1_arlen, t.m1_arsize, t.m1_arburst, t.m1_arcache,
+               t.m1_arprot);
+  read_address(ar_[2], t.mc_arvalid, t.mc_arid, t.mc_araddr, t.mc_arlen, t.mc_arsize, t.mc_arburst, t.mc_arcache,
+               t.mc_arprot);
+  read_address(aw_, t.mc_awvalid, t.mc_awid, t.mc_awaddr, t.mc_awlen, t.mc_awsize, t.mc_awburst, t.mc_awcache,
+               t.mc_awprot);
+  rready_[0] = t.m0_rready;
+  rready_[1] = t.m1_rready;
+  rready_[2] = t.mc_rready;
+  wvalid_ = t.mc_wvalid;
+  store_wide(t.mc_wdata, w_.data.data());
+  w_.strobe = t.mc_wstrb;
+  w_.last = t.mc_wlast;
+  bready_ = t.mc_bready;
+  pready_ = t.pready;
+  prdata_ = t.prdata;
+  pslverr_ = t.pslverr;
+  irq_ = t.irq;
+  qacceptn_ = t.qacceptn;
+  qdeny_ = t.qdeny;
+  qactive_ = t.qactive;
+
+  if (!rst_n_) {
+    check_reset_outputs();
+  } else {
+    check_qchannel();
+    const bool fired = (ar_[0].valid && row[0].arready) || (ar_[1].valid && row[1].arready) ||
+                       (ar_[2].valid && control_read.arready) || (row[0].rvalid && rready_[0]) ||
+                       (row[1].rvalid && rready_[1]) || (control_read.rvalid && rready_[2]) ||
+                       (aw_.valid && control_write.awready) || (wvalid_ && control_write.wready) ||
+                       (control_write.bvalid && bready_);
+    if (fired) last_progress_cycle = cycle;
+  }
+  if (irq_ && !previous_irq_) irq_rises++;
+  previous_irq_ = irq_;
+  previous_qacceptn_ = qacceptn_;
+  previous_qdeny_ = qdeny_;
+}
+
+void Harness::check_reset_outputs() {
+  // the first cycle of the power-on reset still shows the random initial state
+  if (power_on_reset_ && reset_cycles_ == 0) return;
+  const bool valid = ar_[0].valid || ar_[1].valid || ar_[2].valid || aw_.valid || wvalid_;
+  const bool ready = rready_[0] || rready_[1] || rready_[2] || bready_;
+  if (valid) fail(format("an AXI valid output is high in reset cycle %llu", (unsigned long long)reset_cycles_));
+  if (ready) fail(format("an AXI ready output is high in reset cycle %llu", (unsigned long long)reset_cycles_));
+  if (pready_) fail(format("pready is high in reset cycle %llu", (unsigned long long)reset_cycles_));
+  if (reset_cycles_ >= 1 && qacceptn_)
+    fail("qacceptn is high after a reset edge");
+  if (reset_cycles_ >= 1 && qdeny_) fail("qdeny is high after a reset edge");
+}
+
+void Harness::check_qchannel() {
+  if (!qacceptn_ && qdeny_) fail("qacceptn low and qdeny high together");
+  if (previous_qacceptn_ && !qacceptn_ && (qreqn_ || previous_qdeny_))
+    fail("qacceptn fell without a quiescence request");
+  if (!previous_qacceptn_ && qacceptn_ && !qreqn_) fail("qacceptn rose while qreqn is low");
+  if (!previous_qdeny_ && qdeny_ && (qreqn_ || !previous_qacceptn_)) fail("qdeny rose without a request");
+  if (previous_qdeny_ && !qdeny_ && !qreqn_) fail("qdeny fell while qreqn is low");
+}
+
+void Harness::step() {
+  drive_inputs();
+  context_->timeInc(1);
+  top_->clk = 0;
+  top_->eval();
+  sample_and_check();
+#if VM_TRACE
+  if (tracing_) trace_->dump(context_->time());
+#endif
+  context_->timeInc(1);
+  top_->clk = 1;
+  top_->eval();
+#if VM_TRACE
+  if (tracing_) trace_->dump(context_->time());
+#endif
+  if (context_->gotError()) fail("the design reported an assertion failure");
+  if (context_->gotFinish()) fail("the design called $finish or $stop");
+
+  if (!rst_n_) {
+    row[0].reset();
+    row[1].reset();
+    control_read.reset();
+    control_write.reset();
+    reset_cycles_++;
+  } else {
+    row[0].clock(ar_[0], rready_[0], cycle);
+    row[1].clock(ar_[1], rready_[1], cycle);
+    control_read.clock(ar_[2], rready_[2], cycle);
+    control_write.clock(aw_, wvalid_, w_, bready_, cycle);
+  }
+
+  if (apb_state_ == ApbState::kSetup) {
+    apb_state_ = ApbState::kAccess;
+  } else if (apb_state_ == ApbState::kAccess && pready_) {
+    apb_result_.data = prdata_;
+    apb_result_.error = pslverr_;
+    apb_result_.end_cycle = cycle;
+    apb_state_ = ApbState::kIdle;
+    if (apb_done_) {
+      auto done = std::move(apb_done_);
+      apb_done_ = nullptr;
+      done(apb_result_);
+    }
+  }
+
+  cycle++;
+  for (auto& hook : cycle_hooks) hook();
+
+  if (!work_pending || !work_pending()) last_progress_cycle = cycle;
+  if (cycle - last_progress_cycle > watchdog_cycles)
+    fail(format("watchdog: no AXI transfer for %llu cycles with work pending (row bursts %llu and %llu, %zu and %zu "
+                "outstanding, control reads %llu with %zu outstanding, %zu writes outstanding)",
+                (unsigned long long)watchdog_cycles, (unsigned long long)row[0].bursts_accepted,
+                (unsigned long long)row[1].bursts_accepted, row[0].outstanding(), row[1].outstanding(),
+                (unsigned long long)control_read.bursts_accepted, control_read.outstanding(),
+                control_write.outstanding()));
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) step();
+}
+
+void Harness::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  const uint64_t start = cycle;
+  while (!done()) {
+    if (cycle - start > limit) fail(format("timeout after %llu cycles waiting for %s", (unsigned long long)limit, what));
+    step();
+  }
+}
+
+void Harness::assert_reset() {
+  rst_n_ = false;
+  qreqn_ = false;
+  reset_cycles_ = 0;
+  apb_abandon();
+}
+
+void Harness::release_reset() {
+  rst_n_ = true;
+  power_on_reset_ = false;
+  last_progress_cycle = cycle;
+}
+
+void Harness::reset(uint32_t cycles) {
+  assert_reset();
+  run(cycles);
+  release_reset();
+}
+
+void Harness::apb_start(bool write, uint32_t address, uint32_t data, uint32_t strobe,
+                        std::function<void(const ApbResult&)> done) {
+  if (apb_busy()) fail("apb driver: transfer started while busy");
+  apb_write_ = write;
+  apb_address_ = address;
+  apb_data_ = write ? data : 0;
+  apb_strobe_ = write ? strobe : 0;
+  apb_state_ = ApbState::kSetup;
+  apb_result_ = ApbResult();
+  apb_result_.start_cycle = cycle;
+  apb_done_ = std::move(done);
+}
+
+void Harness::apb_wait_idle() { run_until([this] { return !apb_busy(); }, 20000, "the APB driver to go idle"); }
+
+void Harness::apb_abandon() {
+  apb_state_ = ApbState::kIdle;
+  apb_done_ = nullptr;
+}
+
+ApbResult Harness::apb_write(uint32_t address, uint32_t data, uint32_t strobe) {
+  apb_wait_idle();
+  apb_start(true, address, data, strobe);
+  run_until([this] { return !apb_busy(); }, 20000, "an APB write");
+  if (verbose) printf("[%llu] apb write 0x%04x = 0x%08x%s\n", (unsigned long long)cycle, address, data,
+                      apb_result_.error ? " (pslverr)" : "");
+  return apb_result_;
+}
+
+ApbResult Harness::apb_read(uint32_t address) {
+  apb_wait_idle();
+  apb_start(false, address, 0);
+  run_until([this] { return !apb_busy(); }, 20000, "an APB read");
+  return apb_result_;
+}
+
+void Harness::set_qreqn(bool value) { qreqn_ = value; }
+
+void Harness::start_running(uint32_t delay) {
+  run(delay);
+  release_quiescence();
+}
+
+bool Harness::request_quiescence(uint64_t limit) {
+  if (!qacceptn_ || qdeny_) fail("q-channel request made outside the running state");
+  qreqn_ = false;
+  run_until([this] { return !qacceptn_ || qdeny_; }, limit, "a q-channel accept or deny");
+  return !qacceptn_;
+}
+
+void Harness::release_quiescence(uint64_t limit) {
+  qreqn_ = true;
+  run_until([this] { return qacceptn_ && !qdeny_; }, limit, "the q-channel to return to running");
+}
+
+bool Harness::irq() const { return irq_; }
+bool Harness::qacceptn() const { return qacceptn_; }
+bool Harness::qdeny() const { return qdeny_; }
+bool Harness::qactive() const { return qactive_; }
+bool Harness::pready() const { return pready_; }
+
+}  // namespace tb

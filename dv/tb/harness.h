@@ -1,0 +1,150 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "axi.h"
+#include "memory.h"
+
+class Vmk_emb;
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace tb {
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  std::map<std::string, std::string> values;
+
+  static Options parse(int argc, char** argv);
+  bool has(const std::string& key) const { return values.count(key) != 0; }
+  std::string get(const std::string& key, const std::string& fallback) const;
+  uint64_t number(const std::string& key, uint64_t fallback) const;
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+};
+
+// latency profiles named by the test list
+Knobs knobs_for(const std::string& profile);
+
+class Harness {
+ public:
+  Harness(const Options& options, int argc, char** argv);
+  ~Harness();
+
+  const Options& options;
+  Rng rng;
+  SparseMemory memory;
+  std::vector<mk::ErrorRange> errors;
+  ReadSubordinate row[2];
+  ReadSubordinate control_read;
+  WriteSubordinate control_write;
+  uint64_t cycle = 0;
+  bool verbose = false;
+
+  // one clock cycle with every model running
+  void step();
+  void run(uint64_t cycles);
+  void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+
+  // reset of the block and every subordinate; qreqn is held low throughout
+  void assert_reset();
+  void release_reset();
+  void reset(uint32_t cycles);
+  bool in_reset() const { return !rst_n_; }
+
+  // apb4 driver
+  void apb_start(bool write, uint32_t address, uint32_t data, uint32_t strobe = 0xF,
+                 std::function<void(const ApbResult&)> done = nullptr);
+  void apb_wait_idle();
+  bool apb_busy() const { return apb_state_ != ApbState::kIdle; }
+  const ApbResult& apb_last() const { return apb_result_; }
+  ApbResult apb_write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
+  ApbResult apb_read(uint32_t address);
+  void apb_abandon();
+
+  // q-channel driver
+  bool qreqn() const { return qreqn_; }
+  void set_qreqn(bool value);
+  void start_running(uint32_t delay = 3);
+  // returns true when accepted, false when denied
+  bool request_quiescence(uint64_t limit = 2000);
+  void release_quiescence(uint64_t limit = 2000);
+
+  // design outputs as sampled in the last cycle
+  bool irq() const;
+  bool qacceptn() const;
+  bool qdeny() const;
+  bool qactive() const;
+  bool pready() const;
+
+  // watchdog: fails a test when no AXI transfer happens for this long while work is pending
+  uint64_t watchdog_cycles = 20000;
+  std::function<bool()> work_pending;
+  uint64_t last_progress_cycle = 0;
+
+  std::vector<std::function<void()>> cycle_hooks;
+  uint64_t irq_rises = 0;
+
+  void set_knobs(const Knobs& knobs);
+  void finish();
+
+  // waveform of a stretch of the test, for activity-based power; needs a build with --trace and +vcd=FILE
+  void trace_start();
+  void trace_stop();
+
+ private:
+  enum class ApbState { kIdle, kSetup, kAccess };
+
+  void drive_inputs();
+  void sample_and_check();
+  void check_reset_outputs();
+  void check_qchannel();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmk_emb> top_;
+  VerilatedVcdC* trace_ = nullptr;
+  bool tracing_ = false;
+  bool rst_n_ = false;
+  bool qreqn_ = false;
+  uint64_t reset_cycles_ = 0;
+  bool power_on_reset_ = true;
+
+  ApbState apb_state_ = ApbState::kIdle;
+  bool apb_write_ = false;
+  uint32_t apb_address_ = 0;
+  uint32_t apb_data_ = 0;
+  uint32_t apb_strobe_ = 0xF;
+  ApbResult apb_result_;
+  std::function<void(const ApbResult&)> apb_done_;
+
+  // values sampled before the edge
+  AddressChannel ar_[3];
+  AddressChannel aw_;
+  WriteBeat w_;
+  bool wvalid_ = false;
+  bool rready_[3] = {false, false, false};
+  bool bready_ = false;
+  bool pready_ = false;
+  uint32_t prdata_ = 0;
+  bool pslverr_ = false;
+  bool irq_ = false;
+  bool qacceptn_ = false;
+  bool qdeny_ = false;
+  bool qactive_ = false;
+  bool previous_qacceptn_ = false;
+  bool previous_qdeny_ = false;
+  bool previous_irq_ = false;
+};
+
+}  // namespace tb
