@@ -1,0 +1,762 @@
+module tb_rob #(
+    parameter int unsigned ENTRIES = 256,
+    parameter int unsigned BEAT_SLOTS = 512,
+    parameter int unsigned IDS = 16,
+    parameter int unsigned READS_PER_ID = 16,
+    parameter int unsigned PORT_INDEX = 0,
+    parameter int unsigned ROWS = 8000
+);
+
+  import mk_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned STALL_LIMIT = 20_000;
+  localparam int unsigned FULL_ROW_BEATS = BEAT_SLOTS / ENTRIES;
+
+  typedef logic [ADDR_WIDTH-7:0] beat_address_t;
+
+  typedef enum int {
+    PHASE_IDLE,
+    PHASE_MIX,
+    PHASE_SINGLE,
+    PHASE_FULL_BEATS,
+    PHASE_PAGE,
+    PHASE_FOUR_BEATS
+  } phase_e;
+
+  // accepted row and what the bench knew about its slot then
+  typedef struct packed {
+    row_request_t request;
+    rob_entry_t entry;
+    logic aborted;
+    logic [31:0] toggles;
+  } expected_t;
+
+  typedef struct packed {
+    beat_address_t beat_address;
+    logic [7:0] beats;
+    logic [7:0] sent;
+    axi_id_t id;
+    logic [63:0] ready_time;
+  } read_t;
+
+  typedef struct packed {
+    slot_t slot;
+    address_t address;
+  } report_t;
+
+  logic clk;
+  logic rst_n;
+  logic busy;
+
+  mk_row_if row ();
+  mk_axi_read_if axi ();
+  mk_beat_if beat ();
+  mk_job_if jobs ();
+  mk_job_event_if events ();
+  mk_log_if log ();
+  mk_counter_if counters ();
+
+  mk_rob #(
+      .ENTRIES(ENTRIES),
+      .BEAT_SLOTS(BEAT_SLOTS),
+      .IDS(IDS),
+      .READS_PER_ID(READS_PER_ID),
+      .PORT_INDEX(PORT_INDEX)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row(row),
+      .axi(axi),
+      .beat(beat),
+      .jobs(jobs),
+      .events(events),
+      .log(log),
+      .counters(counters),
+      .busy(busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // random numbers
+  longint unsigned random_state;
+  longint unsigned memory_salt;
+  longint unsigned cycle;
+
+  function automatic longint unsigned mix(longint unsigned value);
+    value = value ^ (value >> 30);
+    value = value * 64'hbf58476d1ce4e5b9;
+    value = value ^ (value >> 27);
+    value = value * 64'h94d049bb133111eb;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic int unsigned random_below(int unsigned limit);
+    random_state = random_state + 64'h9e3779b97f4a7c15;
+    return int'(mix(random_state) % 64'(limit));
+  endfunction
+
+  function automatic logic [31:0] random_word();
+    random_state = random_state + 64'h9e3779b97f4a7c15;
+    return 32'(mix(random_state) >> 16);
+  endfunction
+
+  // memory contents and injected errors, both functions of the address
+  function automatic logic [511:0] memory_beat(beat_address_t beat_address);
+    logic [511:0] data;
+    for (int word = 0; word < 16; word++) begin
+      data[32*word+:32] = 32'(mix(64'({beat_address, 4'(word)}) ^ memory_salt));
+    end
+    return data;
+  endfunction
+
+  function automatic logic [7:0] memory_byte(address_t address);
+    logic [511:0] data;
+    data = memory_beat(address[ADDR_WIDTH-1:6]);
+    return data[8*address[5:0]+:8];
+  endfunction
+
+  function automatic logic [1:0] memory_response(beat_address_t beat_address);
+    longint unsigned hash;
+    hash = mix(64'(beat_address) ^ ~memory_salt);
+    if (beat_address[34] && hash % 100 < 4) return hash[40] ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic int unsigned row_beat_count(row_request_t request);
+    if (request.zero || request.marker) return 0;
+    return (int'(request.address[5:0]) + int'(request.bytes) + 63) / 64;
+  endfunction
+
+  // bench state
+  phase_e phase;
+  int unsigned latency_min;
+  int unsigned latency_max;
+  int unsigned arready_percent;
+  int unsigned rvalid_percent;
+  int unsigned beat_ready_percent;
+  int unsigned row_valid_percent;
+  int unsigned abort_period;
+  bit reset_pending;
+  bit reset_ending;
+  bit started;
+
+  expected_t expected[$];
+  report_t reports[$];
+  log_entry_t logs[$];
+  read_t reads[IDS][$];
+  bit entry_in_use[ENTRIES];
+  logic [31:0] toggles[JOB_SLOTS];
+
+  int unsigned accepted_rows;
+  int unsigned released_rows;
+  int unsigned error_rows;
+  int unsigned discarded_rows;
+  int unsigned quantized_rows;
+  int unsigned split_rows;
+  int unsigned straddled_tails;
+  int unsigned page_tails;
+  int unsigned stall_cycles;
+  int unsigned stall_pulses;
+  int unsigned read_beats;
+  int unsigned read_beat_pulses;
+  int unsigned flagged_count[JOB_SLOTS];
+  int unsigned read_error_count[JOB_SLOTS];
+  int unsigned entries_in_flight;
+  int unsigned beats_in_flight;
+  int unsigned max_entries;
+  int unsigned max_beats;
+  int unsigned bursts_in_memory;
+  int unsigned max_bursts;
+  longint unsigned last_progress;
+
+  // row generation
+  function automatic address_t random_base();
+    address_t address;
+    address = 48'({random_word(), random_word()});
+    address[47:41] = '0;
+    address[40] = random_below(10) < 3;
+    address[5:0] = '0;
+    return address;
+  endfunction
+
+  function automatic row_request_t make_row(phase_e kind);
+    row_request_t request;
+    dim_t dim;
+    row_format_e format;
+    int unsigned choice;
+    int unsigned tail;
+    address_t base;
+    logic [5:0] offset;
+
+    request = '0;
+    request.slot = slot_t'(random_below(JOB_SLOTS));
+    request.bag = acc_word_t'(random_below(ACC_WORDS));
+    request.first_row = random_below(2) == 0;
+    request.last_row = random_below(2) == 0;
+    request.weight = random_word();
+    request.cacheable = random_below(2) == 0;
+    base = random_base();
+    offset = 6'(4 * random_below(16));
+    format = FORMAT_FP32;
+    dim = dim_t'(8 + random_below(MAX_DIM - 7));
+
+    choice = kind == PHASE_PAGE ? 70 + random_below(10) : random_below(100);
+    if (kind == PHASE_SINGLE) begin
+      format = FORMAT_FP32;
+      dim = dim_t'(8 + random_below(9));
+      offset = 6'(4 * random_below(16 - int'(dim) + 1));
+    end else if (kind == PHASE_FOUR_BEATS) begin
+      format = FORMAT_FP16;
+      dim = 128;
+      offset = '0;
+    end else if (kind == PHASE_FULL_BEATS) begin
+      format = FORMAT_FP32;
+      dim = dim_t'(16 * FULL_ROW_BEATS);
+      offset = '0;
+    end else if (choice < 20) begin
+      // one beat
+      format = random_below(2) == 0 ? FORMAT_FP16 : FORMAT_BF16;
+      dim = dim_t'(8 + 2 * random_below(13));
+      offset = 6'(4 * random_below((64 - 2 * int'(dim)) / 4 + 1));
+    end else if (choice < 35) begin
+      // four or five beats
+      format = FORMAT_FP16;
+      dim = 128;
+    end else if (choice < 40) begin
+      // 64 or 65 beats
+      format = FORMAT_FP32;
+      dim = 1024;
+    end else if (choice < 70) begin
+      // quantized, half of them with the tail across two beats
+      format = choice < 55 ? FORMAT_INT8 : FORMAT_INT4;
+      tail   = format == FORMAT_INT8 ? int'(dim) : (int'(dim) + 1) / 2;
+      if (random_below(2) == 0) begin
+        int unsigned target;
+        do target = 57 + random_below(7); while ((target + 64 - tail % 64) % 4 != 0);
+        offset = 6'((target + 64 - tail % 64) % 64);
+      end
+    end else if (choice < 80) begin
+      // ending at a 4 KB boundary or up to eight beats past it
+      int beats;
+      int start;
+      format = row_format_e'(random_below(5));
+      beats = (int'(offset) + int'(row_bytes(dim, format)) + 63) / 64;
+      start = 64 - beats + int'(random_below((beats < 8 ? beats : 8) + 1));
+      base[11:6] = 6'(start < 0 ? 0 : start);
+    end else if (choice < 88) begin
+      request.zero = 1'b1;
+    end else if (choice < 92) begin
+      request.marker   = 1'b1;
+      request.last_row = 1'b1;
+    end else begin
+      format = row_format_e'(random_below(5));
+    end
+
+    request.format  = format;
+    request.bytes   = row_bytes(dim, format);
+    request.address = base | address_t'(offset);
+    return request;
+  endfunction
+
+  // row requester
+  always @(posedge clk) begin
+    if (!rst_n && !reset_ending) begin
+      row.valid <= 1'b0;
+    end else begin
+      if (row.valid && !row.ready) stall_cycles++;
+      if (row.valid && row.ready) begin
+        int unsigned beats;
+        beats = row_beat_count(row.request);
+        if (entry_in_use[row.entry[$clog2(ENTRIES)-1:0]] || 32'(row.entry) >= ENTRIES) begin
+          $fatal(1, "entry %0d allocated while in use", row.entry);
+        end
+        entry_in_use[row.entry[$clog2(ENTRIES)-1:0]] = 1'b1;
+        expected.push_back('{request: row.request, entry: row.entry,
+                           aborted: jobs.aborted[row.request.slot],
+                           toggles: toggles[row.request.slot]});
+        accepted_rows++;
+        entries_in_flight++;
+        beats_in_flight += beats;
+        if (entries_in_flight > max_entries) max_entries = entries_in_flight;
+        if (beats_in_flight > max_beats) max_beats = beats_in_flight;
+        if (beats > 0 && int'(row.request.address[11:6]) + beats > 64) split_rows++;
+        if (row.request.format inside {FORMAT_INT8, FORMAT_INT4} && !row.request.zero &&
+            !row.request.marker) begin
+          address_t tail_first;
+          address_t tail_last;
+          tail_last  = row.request.address + address_t'(row.request.bytes) - 1;
+          tail_first = tail_last - (row.request.format == FORMAT_INT8 ? 7 : 3);
+          quantized_rows++;
+          if (tail_first[6] != tail_last[6]) straddled_tails++;
+          if (tail_first[12] != tail_last[12]) page_tails++;
+        end
+      end
+      if (!row.valid || row.ready) begin
+        if (phase != PHASE_IDLE && random_below(100) < row_valid_percent) begin
+          row.valid   <= 1'b1;
+          row.request <= make_row(phase);
+        end else begin
+          row.valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // job slots, each aborted now and then for a few hundred cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jobs.aborted <= '0;
+      for (int slot = 0; slot < JOB_SLOTS; slot++) toggles[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        if (abort_period == 0 ? jobs.aborted[slot] : random_below(
+                jobs.aborted[slot] ? 300 : abort_period
+            ) == 0) begin
+          jobs.aborted[slot] <= !jobs.aborted[slot];
+          toggles[slot] <= toggles[slot] + 1;
+        end
+      end
+    end
+  end
+
+  // axi read memory
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi.arready <= 1'b0;
+      axi.rvalid  <= 1'b0;
+      for (int id = 0; id < IDS; id++) reads[id].delete();
+      bursts_in_memory = 0;
+    end else begin
+      if (axi.arvalid && axi.arready) begin
+        read_t read;
+        if (axi.arsize != 3'd6 || axi.arburst != AXI_BURST_INCR || axi.araddr[5:0] != '0) begin
+          $fatal(1, "illegal burst at %h", axi.araddr);
+        end
+        if (int'(axi.araddr[11:6]) + int'(axi.arlen) >= 64) begin
+          $fatal(1, "burst at %h of %0d beats crosses 4 KB", axi.araddr, axi.arlen + 1);
+        end
+        if (32'(axi.arid) >= IDS) $fatal(1, "id %0d out of range", axi.arid);
+        read.beat_address = axi.araddr[ADDR_WIDTH-1:6];
+        read.beats = axi.arlen + 1;
+        read.sent = 0;
+        read.id = axi.arid;
+        read.ready_time = cycle + 64'(latency_min + random_below(latency_max - latency_min + 1));
+        reads[axi.arid].push_back(read);
+        bursts_in_memory++;
+        if (bursts_in_memory > max_bursts) max_bursts = bursts_in_memory;
+      end
+      axi.arready <= random_below(100) < arready_percent;
+
+      if (axi.rvalid && axi.rready) begin
+        read_beats++;
+        if (axi.rlast) bursts_in_memory--;
+      end
+      if (!axi.rvalid || axi.rready) begin
+        int unsigned candidates[$];
+        candidates.delete();
+        for (int id = 0; id < IDS; id++) begin
+          if (reads[id].size() != 0 && reads[id][0].ready_time <= cycle) candidates.push_back(id);
+        end
+        if (candidates.size() != 0 && random_below(100) < rvalid_percent) begin
+          int unsigned id;
+          read_t read;
+          beat_address_t address;
+          id = candidates[random_below(candidates.size())];
+          read = reads[id].pop_front();
+          address = read.beat_address + beat_address_t'(read.sent);
+          axi.rvalid <= 1'b1;
+          axi.rid <= axi_id_t'(id);
+          axi.rdata <= memory_beat(address);
+          axi.rresp <= memory_response(address);
+          axi.rlast <= read.sent + 1 == read.beats;
+          read.sent++;
+          if (read.sent != read.beats) reads[id].push_front(read);
+        end else begin
+          axi.rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // released beats
+  bit in_row;
+  expected_t current;
+  row_info_t current_info;
+  int unsigned current_beat;
+  int unsigned current_beats;
+  bit current_checked;
+
+  task automatic check_info(row_info_t info, expected_t row_expected);
+    row_request_t request;
+    request = row_expected.request;
+    if (info.slot != request.slot || info.bag != request.bag ||
+        info.first_row != request.first_row || info.last_row != request.last_row ||
+        info.offset != request.address[5:0] || info.bytes != request.bytes ||
+        info.format != request.format || info.weight != request.weight ||
+        info.zero != request.zero || info.marker != request.marker) begin
+      $fatal(1, "row %0d (entry %0d at %h): fields %p, expected %p", released_rows,
+             row_expected.entry, request.address, info, request);
+    end
+  endtask
+
+  task automatic check_tail(row_info_t info, row_request_t request);
+    int unsigned bytes;
+    address_t start;
+    bytes = request.format == FORMAT_INT8 ? 8 : 4;
+    start = request.address + address_t'(request.bytes) - address_t'(bytes);
+    for (int i = 0; i < int'(bytes); i++) begin
+      if (info.tail[8*i+:8] != memory_byte(start + address_t'(i))) begin
+        $fatal(1, "row at %h: tail %h byte %0d, expected %h", request.address, info.tail, i,
+               memory_byte(start + address_t'(i)));
+      end
+    end
+  endtask
+
+  task automatic check_data(row_request_t request, int unsigned index, logic [511:0] data);
+    beat_address_t address;
+    address = request.address[ADDR_WIDTH-1:6] + beat_address_t'(index);
+    if (data != memory_beat(address)) begin
+      $fatal(1, "row at %h beat %0d: wrong data", request.address, index);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat.ready <= 1'b0;
+      in_row = 1'b0;
+    end else begin
+      if (beat.valid && beat.ready) begin
+        last_progress = cycle;
+        if (!in_row) begin
+          bit expected_error;
+          if (expected.size() == 0) $fatal(1, "beat released with no row outstanding");
+          current = expected.pop_front();
+          current_info = beat.info;
+          current_beats = row_beat_count(current.request);
+          current_beat = 0;
+          if (!beat.first) $fatal(1, "row at %h released without first", current.request.address);
+          check_info(beat.info, current);
+          if (current.toggles == toggles[current.request.slot] && beat.info.discard != current.aborted) begin
+            $fatal(1, "row at %h: discard %0d, slot aborted %0d", current.request.address,
+                   beat.info.discard, current.aborted);
+          end
+          expected_error = 1'b0;
+          for (int k = 0; k < int'(current_beats); k++) begin
+            if (memory_response(
+                    current.request.address[ADDR_WIDTH-1:6] + beat_address_t'(k)
+                ) != AXI_RESP_OKAY) begin
+              expected_error = 1'b1;
+            end
+          end
+          current_checked = current_beats != 0 && !beat.info.discard;
+          if (current_checked && beat.info.error != expected_error) begin
+            $fatal(1, "row at %h: error %0d, expected %0d", current.request.address,
+                   beat.info.error, expected_error);
+          end
+          if (current_beats == 0 && beat.info.error) $fatal(1, "row without beats has an error");
+          if (beat.info.discard) discarded_rows++;
+          if (current_checked && expected_error) error_rows++;
+          if (beat.info.error && !beat.info.discard) begin
+            reports.push_back('{slot: current.request.slot, address: current.request.address});
+          end
+          if (current_checked && !expected_error &&
+              current.request.format inside {FORMAT_INT8, FORMAT_INT4}) begin
+            check_tail(beat.info, current.request);
+          end
+          if (current_beats == 0 || beat.info.discard) current_beats = 1;
+          else if (current_checked && !expected_error) check_data(current.request, 0, beat.data);
+        end else begin
+          if (beat.first) $fatal(1, "row at %h: first inside the row", current.request.address);
+          if (beat.info != current_info)
+            $fatal(1, "row at %h: fields change inside the row", current.request.address);
+          if (current_checked && !beat.info.error)
+            check_data(current.request, current_beat, beat.data);
+        end
+        if (beat.last != (current_beat + 1 == current_beats)) begin
+          $fatal(1, "row at %h: last on beat %0d of %0d", current.request.address, current_beat,
+                 current_beats);
+        end
+        current_beat++;
+        in_row = !beat.last;
+        if (beat.last) begin
+          released_rows++;
+          entries_in_flight--;
+          beats_in_flight -= row_beat_count(current.request);
+          entry_in_use[current.entry[$clog2(ENTRIES)-1:0]] = 1'b0;
+        end
+      end
+      beat.ready <= random_below(100) < beat_ready_percent;
+    end
+  end
+
+  // events, log and counters, once the first reset has cleared the random start state
+  always @(posedge clk) begin
+    if (started) begin
+      if (log.valid) logs.push_back(log.entry);
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        flagged_count[slot] += int'(events.rows_flagged[slot]);
+        read_error_count[slot] += int'(events.read_error[slot]);
+      end
+      if (events.bags_sent != '0 || events.bags_discarded != '0 || events.bags_written != '0 ||
+          events.index_error != '0 || events.write_error != '0 || events.stream_done != '0 ||
+          events.offset_error != '0 || events.array_error != '0) begin
+        $fatal(1, "event field driven that belongs to another unit");
+      end
+      if (counters.stall) stall_pulses++;
+      if (counters.read_beat) read_beat_pulses++;
+      if (counters.cache_hit || counters.coalesced) $fatal(1, "cache counters driven");
+    end
+  end
+
+  // check reports against the log, allowing extra log entries for rows lost in a reset
+  task automatic check_reports(bit at_reset);
+    int unsigned flagged;
+    int unsigned failed;
+    int unsigned expected_flagged;
+    int unsigned expected_failed;
+    if (logs.size() < reports.size() || (!at_reset && logs.size() != reports.size())) begin
+      $fatal(1, "%0d log entries for %0d failed rows", logs.size(), reports.size());
+    end
+    expected_flagged = 0;
+    expected_failed  = 0;
+    foreach (reports[i]) begin
+      log_entry_t entry;
+      entry = logs[i];
+      if (entry.code != LOG_ROW_READ || entry.detail != 64'(reports[i].address) ||
+          entry.seq != jobs.job[reports[i].slot].seq ||
+          entry.source != (PORT_INDEX == 0 ? SOURCE_PORT0 : SOURCE_PORT1)) begin
+        $fatal(1, "log entry %0d is %p, expected row at %h of slot %0d", i, entry,
+               reports[i].address, reports[i].slot);
+      end
+      if (jobs.job[reports[i].slot].range_rule == RANGE_ZERO) expected_flagged++;
+      else expected_failed++;
+    end
+    flagged = 0;
+    failed  = 0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      flagged += flagged_count[slot];
+      failed += read_error_count[slot];
+    end
+    if (flagged + failed != logs.size() || flagged < expected_flagged || failed < expected_failed) begin
+      $fatal(1, "%0d flagged and %0d failed rows reported, expected %0d and %0d", flagged, failed,
+             expected_flagged, expected_failed);
+    end
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      int unsigned count;
+      count = 0;
+      foreach (reports[i]) if (reports[i].slot == slot_t'(slot)) count++;
+      if (!at_reset && count != flagged_count[slot] + read_error_count[slot]) begin
+        $fatal(1, "slot %0d: %0d rows reported, expected %0d", slot,
+               flagged_count[slot] + read_error_count[slot], count);
+      end
+      if (!at_reset && (jobs.job[slot].range_rule == RANGE_ZERO ? read_error_count[slot] : flagged_count[slot]) != 0) begin
+        $fatal(1, "slot %0d: report under the wrong rule", slot);
+      end
+    end
+  endtask
+
+  // reset checks and cycle count
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n && reset_pending) begin
+      if (axi.arvalid || axi.rready) $fatal(1, "axi handshake signal high in reset");
+    end
+    if (rst_n && busy && cycle - last_progress > 64'(STALL_LIMIT)) begin
+      $fatal(1, "no beat released for %0d cycles", STALL_LIMIT);
+    end
+    if (cycle > 64'(WATCHDOG_CYCLES)) $fatal(1, "watchdog expired");
+  end
+
+  // the sequence below runs on the falling edge, so it never races the bench's clocked blocks
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_rows(int unsigned count);
+    int unsigned target;
+    target = accepted_rows + count;
+    while (accepted_rows < target) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    phase = PHASE_IDLE;
+    wait_cycles(2);
+    while (row.valid || expected.size() != 0 || in_row || busy) @(negedge clk);
+    wait_cycles(4);
+  endtask
+
+  task automatic set_traffic(int unsigned latency_low, int unsigned latency_high,
+                             int unsigned arready, int unsigned rvalid, int unsigned ready,
+                             int unsigned valid);
+    latency_min = latency_low;
+    latency_max = latency_high;
+    arready_percent = arready;
+    rvalid_percent = rvalid;
+    beat_ready_percent = ready;
+    row_valid_percent = valid;
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_n = 1'b0;
+    reset_pending = 1'b1;
+    wait_cycles(1);
+    check_reports(1'b1);
+    expected.delete();
+    reports.delete();
+    logs.delete();
+    foreach (entry_in_use[e]) entry_in_use[e] = 1'b0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      flagged_count[slot] = 0;
+      read_error_count[slot] = 0;
+    end
+    entries_in_flight = 0;
+    beats_in_flight   = 0;
+    wait_cycles(cycles - 1);
+    if (row.ready || beat.valid) $fatal(1, "ready or valid high in reset");
+    reset_ending = 1'b1;
+    wait_cycles(1);
+    rst_n = 1'b1;
+    reset_pending = 1'b0;
+    reset_ending = 1'b0;
+  endtask
+
+  // full occupancy: hold the beat sink until the buffer stops taking rows
+  task automatic fill(phase_e kind, string name);
+    int unsigned idle;
+    set_traffic(400, 450, 100, 100, 0, 100);
+    max_entries = 0;
+    max_beats = 0;
+    max_bursts = 0;
+    phase = kind;
+    idle = 0;
+    while (idle < 600) begin
+      @(negedge clk);
+      idle = row.valid && !row.ready ? idle + 1 : 0;
+    end
+    phase = PHASE_IDLE;
+    $display("%s: %0d entries, %0d beats, %0d bursts in flight", name, max_entries, max_beats,
+             max_bursts);
+    beat_ready_percent = 100;
+    drain();
+  endtask
+
+  // read data cycles at memory latency 200 to 264, sink always ready
+  task automatic measure(phase_e kind, string name, real minimum);
+    int unsigned start_beats;
+    real rate;
+    set_traffic(200, 264, 100, 100, 100, 100);
+    phase = kind;
+    wait_cycles(1000);
+    start_beats = read_beats;
+    wait_cycles(4000);
+    rate = real'(read_beats - start_beats) / 4000.0;
+    $display("%s: %0.3f read beats a cycle", name, rate);
+    if (ENTRIES == ROB_ENTRIES && BEAT_SLOTS == mk_pkg::BEAT_SLOTS && rate < minimum) begin
+      $fatal(1, "%s: %0.3f beats a cycle, below %0.2f", name, rate, minimum);
+    end
+    drain();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($test$plusargs("trace")) begin
+      $dumpfile("tb_rob.fst");
+      $dumpvars(0, tb_rob);
+    end
+    random_state = mix(64'(seed) ^ 64'(ENTRIES));
+    memory_salt = mix(random_state + 1);
+    rst_n = 1'b0;
+    reset_pending = 1'b1;
+    reset_ending = 1'b0;
+    started = 1'b0;
+    phase = PHASE_IDLE;
+    abort_period = 0;
+    cycle = 0;
+    last_progress = 0;
+    jobs.active = '1;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      jobs.job[slot] = '0;
+      jobs.job[slot].seq = random_word();
+      jobs.job[slot].range_rule = slot % 2 == 0 ? RANGE_ZERO : RANGE_ABORT;
+    end
+    set_traffic(0, 20, 80, 80, 80, 80);
+    wait_cycles(3);
+    started = 1'b1;
+    wait_cycles(1);
+    rst_n = 1'b1;
+    reset_pending = 1'b0;
+    wait_cycles(1);
+
+    // mixed rows, short latency
+    phase = PHASE_MIX;
+    abort_period = 4000;
+    wait_rows(ROWS / 2);
+
+    // mixed rows, long latency, slow sink
+    set_traffic(0, 300, 70, 70, 40, 90);
+    wait_rows(ROWS / 4);
+    drain();
+    check_reports(1'b0);
+
+    // sparse mixed rows, so the head often waits on its own reads
+    set_traffic(0, 100, 100, 90, 100, 10);
+    phase = PHASE_MIX;
+    wait_rows(ROWS / 8);
+    drain();
+
+    // full occupancy by entries, then by beats
+    abort_period = 0;
+    fill(PHASE_SINGLE, "single-beat rows");
+    if (max_entries != ENTRIES)
+      $fatal(1, "%0d entries in flight, expected %0d", max_entries, ENTRIES);
+    if (max_bursts != (ENTRIES < IDS * READS_PER_ID ? ENTRIES : IDS * READS_PER_ID)) begin
+      $fatal(1, "%0d bursts in flight", max_bursts);
+    end
+    fill(PHASE_FULL_BEATS, "full-buffer rows");
+    if (max_beats != BEAT_SLOTS)
+      $fatal(1, "%0d beats in flight, expected %0d", max_beats, BEAT_SLOTS);
+    check_reports(1'b0);
+
+    measure(PHASE_FOUR_BEATS, "four-beat rows", 0.95);
+    measure(PHASE_SINGLE, "single-beat rows", 0.85);
+
+    // reset with reads in flight, then a row in the first cycle after reset
+    abort_period = 4000;
+    set_traffic(0, 300, 80, 80, 60, 100);
+    phase = PHASE_MIX;
+    wait_rows(ROWS / 8);
+    apply_reset(3);
+    if (!row.valid) $fatal(1, "no row offered in the first cycle after reset");
+
+    // sparse rows at a 4 KB boundary, so the head often waits on the second burst of a row
+    set_traffic(0, 60, 100, 100, 100, 5);
+    phase = PHASE_PAGE;
+    wait_rows(ROWS / 8);
+
+    // mixed rows at full rate
+    set_traffic(0, 40, 100, 100, 100, 100);
+    phase = PHASE_MIX;
+    wait_rows(ROWS / 8);
+    drain();
+    check_reports(1'b0);
+
+    if (stall_pulses != stall_cycles) begin
+      $fatal(1, "%0d stall pulses for %0d stalled cycles", stall_pulses, stall_cycles);
+    end
+    if (read_beat_pulses != read_beats) begin
+      $fatal(1, "%0d read beat pulses for %0d beats", read_beat_pulses, read_beats);
+    end
+    $display("%0d rows accepted, %0d released, %0d failed, %0d discarded, %0d quantized, %0d split",
+             accepted_rows, released_rows, error_rows, discarded_rows, quantized_rows, split_rows);
+    $display("%0d tails across two beats, %0d across a 4 KB boundary", straddled_tails, page_tails);
+    $display("%0d cycles, %0d read beats, %0d stall cycles", cycle, read_beats, stall_cycles);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
