@@ -397,8 +397,8 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x00A8
      - ``COUNT_STALLS_LO``/``HI``
      - RO
-     - Cycles in which a port had a row to allocate and no reorder-buffer
-       entry or beat space for it.
+     - Cycles in which a port had a row to allocate that its reorder buffer
+       did not take (no entry, no beat space or a full burst queue).
    * - 0x00B0
      - ``COUNT_CLEAR``
      - WO
@@ -707,6 +707,10 @@ Errors and aborts
    * - SLVERR or DECERR on a descriptor read or completion write
      - The queue halts, ``HALTED`` and ``QUEUE_HALT`` set, logged
      - Same
+
+A row error is reported (flagged or aborting, and logged) when the row is
+released in issue order. A row of a job that is already aborted at that point
+is discarded without a report.
 
 A flagged row is counted in the completion record's ``FLAGGED_ROWS`` and makes
 the status OK_FLAGGED if nothing worse happens. A row that gets an error
