@@ -52,7 +52,7 @@ run that covers it. A row whose test does not exist yet says so.
      - A bag closes on its last row, and an aborted bag is ended by a marker
        row. Empty bags claim no words. Discarded bags free their words in
        order without a drain.
-     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``. DR4_STATUS
+     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``., ``range_abort_empty_first``
    * - DR5
      - Abort had no commit point: an abort in the completion cycle wrote a
        second completion, an abort of a posted job was lost, and a queue abort
@@ -61,7 +61,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Abort by 32-bit sequence number. A job commits when its completion is
        queued, later aborts are ignored and reported. An abort of an unfetched
        job is held (four at most). A queue abort samples the producer count.
-     - ``abort_unfetched``, ``abort_held_four``, ``abort_completed``, ``abort_queue`` and the job engine unit test, which sweeps an abort across the commit cycle. DR5_STATUS
+     - ``abort_unfetched``, ``abort_held_four``, ``abort_completed``, ``abort_queue`` and the job engine unit test, which sweeps an abort across the commit cycle. ``abort_race`` checks both outcomes of an abort that meets the job's end.
    * - DR6
      - No reset value of ``qacceptn`` was legal both when reset hit a running
        and a stopped block, and a synchronizer reset low saw a request that was

@@ -483,7 +483,8 @@ module mk_job_engine
     assign slot_commit[slot] = slot_finished[slot] && (halted || slot_room[slot]);
     assign slot_release[slot] = slot_commit[slot];
     assign bags_closed = 4'(events_port0.bags_discarded[slot])
-        + 4'(events_port1.bags_discarded[slot]) + 4'(events_writer.bags_written[slot]);
+        + 4'(events_port1.bags_discarded[slot]) + 4'(events_writer.bags_discarded[slot])
+        + 4'(events_writer.bags_written[slot]);
     assign rows_flagged = 4'(events_streamer.rows_flagged[slot])
         + 4'(events_port0.rows_flagged[slot]) + 4'(events_port1.rows_flagged[slot]);
 
