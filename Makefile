@@ -3,6 +3,7 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 
 ASAP7_CELLS := $(basename $(notdir $(shell cat rtl/lib/asap7/models.f)))
+BLACKBOXES := $(addprefix --blackboxed-module ,$(ASAP7_CELLS))
 WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 # the library wrappers stand in as tops until the file list holds the top level
@@ -19,30 +20,47 @@ ELAB_CHECKS := hierarchy -check; proc; \
 FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD))/flow
 
-.PHONY: ci lint elab test model synth pnr clean
+# each build of each top is one job, so that lint and elab run in parallel
+LINT_JOBS := $(foreach top,$(TOPS),$(foreach build,design simulation asap7,lint/$(top)/$(build)))
+ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top)/$(build)))
 
-ci: lint elab test
+.PHONY: ci lint elab test mutants model formal synth pnr clean
+
+ci: lint elab test mutants
 
 lint:
-	@set -e; $(foreach top,$(TOPS),$(foreach build,design simulation asap7, \
-	  echo "lint $(top) $(build)"; \
-	  verilator --lint-only --quiet -Wall $(WAIVERS) --top-module $(top) $(FILES_$(build)); \
-	  slang -q -Werror --top $(top) $(FILES_$(build));))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_JOBS)
 
-# slang reports unassigned variables because read_slang ties them to x
 elab:
 	@mkdir -p $(BUILD)/elab
-	@set -e; $(foreach top,$(TOPS), \
-	  echo "elab $(top)"; \
-	  slang -q -Werror -Wunassigned-variable -Wundriven-port --top $(top) $(FILES_design); \
-	  yosys -q -l $(BUILD)/elab/$(top).log \
-	    -p 'read_slang --keep-hierarchy --top $(top) $(FILES_design); $(ELAB_CHECKS)'; \
-	  yosys -q -l $(BUILD)/elab/$(top)_asap7.log \
-	    -p 'read_slang --keep-hierarchy --top $(top) $(FILES_asap7) \
-	        $(addprefix --blackboxed-module ,$(ASAP7_CELLS)); $(ELAB_CHECKS)';)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(ELAB_JOBS)
+
+lint/%:
+	@echo "lint $(subst /, ,$*)"
+	@verilator --lint-only --quiet -Wall $(WAIVERS) --top-module $(word 1,$(subst /, ,$*)) \
+	  $(FILES_$(word 2,$(subst /, ,$*)))
+	@slang -q -Werror --top $(word 1,$(subst /, ,$*)) $(FILES_$(word 2,$(subst /, ,$*)))
+
+# slang reports unassigned variables because read_slang ties them to x
+elab/%/slang:
+	@echo "elab $* slang"
+	@slang -q -Werror -Wunassigned-variable -Wundriven-port --top $* $(FILES_design)
+
+elab/%/design:
+	@echo "elab $* design"
+	@yosys -q -l $(BUILD)/elab/$*.log \
+	  -p 'read_slang --keep-hierarchy --top $* $(FILES_design); $(ELAB_CHECKS)'
+
+elab/%/asap7:
+	@echo "elab $* asap7"
+	@yosys -q -l $(BUILD)/elab/$*_asap7.log \
+	  -p 'read_slang --keep-hierarchy --top $* $(FILES_asap7) $(BLACKBOXES); $(ELAB_CHECKS)'
 
 test:
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
 
 model:
 	@mkdir -p $(BUILD)/model
@@ -51,6 +69,11 @@ model:
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done
+
+# outside ci until every unit runs at the top level; the proof's groups and depths are in formal/rob
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/rob_tags formal/rob/rob_tags.sby
 
 synth:
 	$(FLOW) synth

@@ -11,8 +11,13 @@ export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(MK_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# fsm extraction crashes Yosys (signal 11) on this design, and the state encodings are kept as written
+export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE :=
+
+# the read tracker's burst table (16 IDs x 16 bursts x 38 bits) is a flop table read in the
+# same cycle, and every larger array sits behind the RAM wrappers
+export SYNTH_MEMORY_MAX_BITS = 10240
 
 # macro views, one corner only
 export ADDITIONAL_LEFS = $(foreach macro,$(MK_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)

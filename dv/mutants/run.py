@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
+MAX_WAIVED = 2
+
+# a kill is the testbench stopping on a check, never a crash or a wall-clock limit
+KILL = re.compile(r"%Fatal:|Assertion failed in|^FAIL ", re.MULTILINE)
+RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s*(.*)$")
+EQUIVALENT = re.compile(r"^equivalent: eqy on (\w+), outputs? ([\w.]+(?: [\w.]+)*)$")
+
+
+def read_table():
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def known_failures():
+    known = set()
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                known.add(line.partition(":")[0].strip())
+    return known
+
+
+def runner_tests(test, build):
+    result = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--list",
+                             "--build", str(build / "mutants" / "list"), "--tests", test],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return []
+    return result.stdout.split()
+
+
+def place(text, row):
+    # the drawn line, or the one line that still holds its old text
+    lines = text.split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return lines, number
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) == 1:
+        return lines, matches[0]
+    return lines, None
+
+
+def prepare(row, copy):
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    shutil.copytree(ROOT / "rtl", copy / "rtl", ignore=ignore)
+    shutil.copytree(ROOT / "dv", copy / "dv", ignore=ignore)
+    shutil.copy2(ROOT / "Makefile", copy / "Makefile")
+
+    target = copy / row["file"]
+    if not target.exists():
+        return None
+    lines, number = place(target.read_text(), row)
+    if number is None:
+        return None
+    line = lines[number - 1]
+    lines[number - 1] = line[:len(line) - len(line.lstrip())] + row["new"]
+    target.write_text("\n".join(lines))
+    return number
+
+
+def classify(copy, output, tests):
+    results = {}
+    for line in output.splitlines():
+        match = RESULT.match(line)
+        if match:
+            results[match.group(2)] = (match.group(1), match.group(3))
+    if not results:
+        return "error", "the runner reported no test"
+    if any("build failed" in detail for _, detail in results.values()):
+        return "no build", next(detail for _, detail in results.values() if "build failed" in detail)
+
+    kills, problems = [], []
+    for name in tests:
+        status, detail = results.get(name, ("MISSING", "not run"))
+        if status == "PASS":
+            continue
+        if "timed out" in detail:
+            problems.append(f"{name} timed out")
+            continue
+        log = copy / "build" / "logs" / (name.replace(":", "_").replace("/", "_") + ".log")
+        text = log.read_text(errors="replace") if log.exists() else ""
+        code = re.search(r"exit (-?\d+)", detail)
+        if code and int(code.group(1)) < 0:
+            problems.append(f"{name} crashed with signal {-int(code.group(1))}")
+        elif KILL.search(text):
+            first = KILL.search(text)
+            message = text[first.start():].splitlines()[0]
+            kills.append(f"{name}: {message[:100]}")
+        else:
+            problems.append(f"{name} failed without a check ({detail})")
+    if problems:
+        return "error", "; ".join(problems)
+    if kills:
+        return "killed", kills[0]
+    return "survived", f"{len(tests)} runs passed"
+
+
+def run_mutant(row, build, jobs, timeout, keep, tests):
+    start = time.monotonic()
+    copy = build / "mutants" / row["id"]
+    number = prepare(row, copy)
+    if number is None:
+        return row, "gone", f"{row['file']} no longer holds the old text"
+    moved = "" if number == int(row["line"]) else f" (now line {number})"
+
+    # variants in the runner's order, each with both seeds, until one kills the mutant
+    variants = {}
+    for name in tests:
+        variants.setdefault(name.partition(":")[0], []).append(name)
+    output = ""
+    for names in variants.values():
+        command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build",
+                   str(copy / "build"), "--jobs", str(jobs), "--timeout", str(timeout),
+                   "--tests", " ".join(names)]
+        try:
+            result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                    timeout=timeout * (len(names) + 2), errors="replace")
+            output += result.stdout + result.stderr
+            outcome, detail = classify(copy, result.stdout, names)
+        except subprocess.TimeoutExpired:
+            outcome, detail = "error", "the unit test run timed out"
+        if outcome != "survived":
+            break
+    (copy / "run.log").write_text(output)
+    if outcome == "survived":
+        detail = f"{len(tests)} runs passed"
+    if not keep and outcome == "killed":
+        shutil.rmtree(copy / "build" / "unit", ignore_errors=True)
+        shutil.rmtree(copy / "build" / "tb", ignore_errors=True)
+    return row, outcome, f"{time.monotonic() - start:.0f} s, {detail}{moved}"
+
+
+def eqy_script(base, top, outputs):
+    # read every design file, then keep only the outputs that the mutated line can reach
+    files = [line.strip() for line in (ROOT / "rtl" / "mk_emb.f").read_text().splitlines()
+             if line.strip() and not line.strip().startswith("#")]
+    kept = " ".join(f"o:{output}" for output in outputs) + " %u" * (len(outputs) - 1)
+    return "\n".join([
+        f"read_slang --allow-toplevel-iface-ports --top {top} "
+        + " ".join(str(base / name) for name in files),
+        f"prep -flatten -top {top}",
+        f"delete -port o:* {kept} %d",
+        "opt_clean -purge",
+    ])
+
+
+def run_equivalence(row, build, jobs, timeout):
+    start = time.monotonic()
+    copy = build / "mutants" / row["id"]
+    match = EQUIVALENT.match(row["status"])
+    if match is None:
+        return row, "error", "the status names no eqy run"
+    number = prepare(row, copy)
+    if number is None:
+        return row, "gone", f"{row['file']} no longer holds the old text"
+    top, outputs = match.group(1), match.group(2).split()
+    config = copy / f"{row['id']}.eqy"
+    config.write_text(f"[gold]\n{eqy_script(ROOT, top, outputs)}\n\n"
+                      f"[gate]\n{eqy_script(copy, top, outputs)}\n\n"
+                      "[strategy sat]\nuse sat\ndepth 5\n")
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=copy,
+                                capture_output=True, text=True, timeout=timeout, errors="replace")
+        output = result.stdout + result.stderr
+        (copy / "eqy.log").write_text(output)
+        proved = result.returncode == 0 and "DONE (PASS" in output
+        outcome = "equivalent" if proved else "error"
+        detail = "eqy proved it" if proved else f"eqy did not prove it, see {copy / 'eqy.log'}"
+    except (subprocess.TimeoutExpired, OSError) as error:
+        outcome, detail = "error", f"eqy did not finish: {error}"
+    return row, outcome, f"{time.monotonic() - start:.0f} s, {detail}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every mutant in the table against its test.")
+    parser.add_argument("--build", default="build/ci", help="output folder")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
+    parser.add_argument("--ids", default="", help="run only these rows")
+    parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    parser.add_argument("--record", action="store_true",
+                        help="write killed or survived into rows whose status is blank")
+    args = parser.parse_args()
+
+    build = (ROOT / args.build).resolve()
+    rows = read_table()
+    wanted = set(args.ids.replace(",", " ").split())
+    known = known_failures()
+    waived = [row for row in rows if row["status"].startswith("waived")]
+
+    passed = failed = pending = 0
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+        failed += 1
+
+    # rows that are settled without a run
+    queue, tests = [], {}
+    for row in rows:
+        if wanted and row["id"] not in wanted:
+            continue
+        status = row["status"]
+        location = f"{row['file']}:{row['line']}"
+        if status.startswith("equivalent"):
+            queue.append(row)
+            continue
+        if status.startswith("waived"):
+            text = (ROOT / row["file"]).read_text() if (ROOT / row["file"]).exists() else ""
+            if place(text, row)[1] is None:
+                failed += 1
+                print(f"{row['id']}  gone       {row['test']:18} {location} ({status})", flush=True)
+            else:
+                passed += 1
+                print(f"{row['id']}  waived     {row['test']:18} {location}", flush=True)
+            continue
+        if row["test"] not in tests:
+            tests[row["test"]] = runner_tests(row["test"], build)
+        names = {row["test"], *tests[row["test"]]}
+        names |= {name.partition(":")[0] for name in names}
+        if status.startswith("pending") or known & names:
+            pending += 1
+            print(f"{row['id']}  pending    {row['test']:18} {location}", flush=True)
+            continue
+        if not tests[row["test"]]:
+            failed += 1
+            print(f"{row['id']}  error      {row['test']:18} {location} (no such test)", flush=True)
+            continue
+        queue.append(row)
+
+    # every mutant in its own copy, several at once
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_equivalence, row, build, 2, args.timeout)
+                   if row["status"].startswith("equivalent") else
+                   pool.submit(run_mutant, row, build, 2, args.timeout, args.keep,
+                               tests[row["test"]]) for row in queue]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, detail = future.result()
+            outcomes[row["id"]] = outcome
+            if outcome in ("killed", "equivalent"):
+                passed += 1
+            else:
+                failed += 1
+            location = f"{row['file']}:{row['line']}"
+            print(f"{row['id']}  {outcome:10} {row['test']:18} {location} ({detail})", flush=True)
+
+    if args.record:
+        for row in rows:
+            if row["id"] in outcomes and outcomes[row["id"]] in ("killed", "survived") \
+                    and row["status"] in ("", "killed", "survived"):
+                row["status"] = outcomes[row["id"]]
+        write_table(rows)
+
+    if pending:
+        print(f"{pending} pending")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
