@@ -13,6 +13,7 @@ TABLE = HERE / "mutants.tsv"
 RANDOM_SOURCE = HERE / "random_source"
 FOLDERS = ("rtl/port", "rtl/ctrl", "rtl/fp", "rtl/lib")
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
+NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
 CONTROL_LINES = 15
 DATAPATH_LINES = 15
 
@@ -469,7 +470,8 @@ def read_table():
     if not TABLE.exists():
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def main():
@@ -540,6 +542,7 @@ def main():
                      "kind": entry["kind"], "old": entry["old"], "new": entry["new"],
                      "test": entry["test"], "status": ""})
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE + "\n")
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

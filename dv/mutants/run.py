@@ -13,6 +13,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
+NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
 MAX_WAIVED = 2
 
 # a kill is the testbench stopping on a check, never a crash or a wall-clock limit
@@ -23,11 +24,13 @@ EQUIVALENT = re.compile(r"^equivalent: eqy on (\w+), outputs? ([\w.]+(?: [\w.]+)
 
 def read_table():
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE + "\n")
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

@@ -66,7 +66,7 @@ test plan in `doc/verification.rst` and the mutation table in
 ## Building and testing
 
 The test command is `make ci`, which runs `lint`, `elab`, `test` and
-`mutants`. It needs Verilator 5, slang, Yosys with `read_slang`, Python 3 with
+`mutants`. It needs Verilator 5, slang, Yosys with `read_slang`, eqy, Python 3 with
 softfloatpy, ml-dtypes and NumPy (installed by `.ci/run`), and a C++17
 compiler. `make test TESTS=name` runs single tests. `make model` runs the
 Murphi models (needs `rumur`) and `make synth` / `make pnr` run the OpenROAD
@@ -97,4 +97,24 @@ clock have not been measured: no `report_power` run and no `make synth` or
 
 ## Known issues
 
-KNOWN_ISSUES
+Each item is a feature not built yet, a failing test, a missed or unmeasured
+target, or a weakness found by review. Failing tests are listed with their
+reasons in `dv/known_failures.txt`, run by `make test` and kept out of its
+pass count.
+
+| item | reason |
+|---|---|
+| Hot-row cache not built | `cache_tails`, `cache_results` and `traffic_zipf` fail. The cache control registers exist and the way mask reaches no unit. |
+| Coalescing window not built | `coalesce` fails and `COUNT_COALESCED` stays 0. The reorder buffer's free logic has the place for the youngest-follower rule, and its checker asserts that no row is a follower yet. |
+| Traffic target (40% served by cache or coalescing) missed | 0% measured by `traffic_zipf`, because of the two items above. |
+| Idle-power target not measured | No OpenSTA `report_power` run has been made. The `idle` test can write the waveform it needs. |
+| 400 MHz on ASAP7 not measured | `make synth` and `make pnr` have not been run. Paths to watch: the index-buffer read into the row multiply, the unpack `ready` path into the lane-group clock enables, the job engine's abort decision, and the combinational R, B and W paths through `mk_ctl_axi`. |
+| Unit clock gating not connected | The power controller computes the unit clock enables (visible in `POWER_STATUS`), but the top does not gate unit clocks yet. Lane groups are gated inside unpack and the reduction datapath. |
+| Single-beat rows at 72% to 76% data cycles | The budget estimates about 93% for 256 entries at 264 cycles. There is no target for this case. |
+| Per-port `bags_discarded` can overflow | The port sums the address generator's and the reduction datapath's discard counts into a 2-bit field. Four discards of one slot in one cycle would wrap and hang the job. `mk_port_chk` asserts against it, and no test has hit it. |
+| Row errors on discarded rows | A row of an already aborted job is discarded without a log entry, as the specification now states. |
+| `make coverage` not built, `make formal` outside CI | The reorder-buffer proof runs with `make formal` (unbounded, about 10 minutes). Coverage and the formal target join CI with the cache, when every unit runs at the top level. |
+| CI time above the 10-minute aim | The top-level harness takes 8 to 10 minutes to build and Yosys elaboration about 3.5 minutes. `CI_TIME` |
+| Gated clocks in Verilator | With two chained clock gates in one lane group, Verilator 5.052 misordered a transfer in one build. Each lane group of the reduction datapath uses one gated clock, and testbenches change inputs one time unit after the clock edge. |
+| Pooled results against float64 | `check_pooling.py` checks the model against float64 within the stated bound. RTL results are compared with the model bit for bit and are not checked against float64 separately. |
+
