@@ -114,7 +114,7 @@ pass count.
 | Per-port `bags_discarded` can overflow | The port sums the address generator's and the reduction datapath's discard counts into a 2-bit field. Four discards of one slot in one cycle would wrap and hang the job. `mk_port_chk` asserts against it, and no test has hit it. |
 | Row errors on discarded rows | A row of an already aborted job is discarded without a log entry, as the specification now states. |
 | `make coverage` not built, `make formal` outside CI | The reorder-buffer proof runs with `make formal` (unbounded, about 10 minutes). Coverage and the formal target join CI with the cache, when every unit runs at the top level. |
-| CI time above the 10-minute aim | The top-level harness takes 8 to 10 minutes to build and Yosys elaboration about 3.5 minutes. `CI_TIME` |
+| CI time above the 10-minute aim | The top-level harness takes 8 to 10 minutes to build and Yosys elaboration about 3.5 minutes. One `.ci/run` took 17 minutes 48 seconds on an 8-core machine that was running other builds at the same time. |
 | Gated clocks in Verilator | With two chained clock gates in one lane group, Verilator 5.052 misordered a transfer in one build. Each lane group of the reduction datapath uses one gated clock, and testbenches change inputs one time unit after the clock edge. |
 | Murphi counterexamples without tests | M1, M3 and M4 of `model/README.rst` (epoch wrap, set-conflict stall, way change against a hit) have no top-level test yet, because they need the cache. |
 | Pooled results against float64 | `check_pooling.py` checks the model against float64 within the stated bound. RTL results are compared with the model bit for bit and are not checked against float64 separately. |
