@@ -69,8 +69,9 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and
 `mutants`. It needs Verilator 5, slang, Yosys with `read_slang`, eqy, Python 3 with
 softfloatpy, ml-dtypes and NumPy (installed by `.ci/run`), and a C++17
 compiler. `make test TESTS=name` runs single tests. `make model` runs the
-Murphi models (needs `rumur`) and `make synth` / `make pnr` run the OpenROAD
-flow. These three are outside CI.
+Murphi models (needs `rumur`), `make formal` runs the reorder-buffer proof
+with SymbiYosys, and `make synth` / `make pnr` run the OpenROAD flow. These
+four are outside CI.
 
 ## Measured results
 
