@@ -142,3 +142,28 @@ run that covers it. A row whose test does not exist yet says so.
      - Four held aborts. A fifth is rejected with ``pslverr`` and changes
        nothing. Aborts of running jobs and of the queue are always taken.
      - ``abort_held_four`` and the register and job engine unit tests.
+   * - MC1
+     - A fill waited in the fill queue while the row was rewritten and the
+       cache invalidated as often as the fill epoch wraps, so the stale fill
+       carried the current epoch and turned its line valid with old data.
+     - Wrong result
+     - Invalidate-all marks every pending way as cancelled, and a fill into a
+       cancelled way leaves the line invalid. No epoch is carried by fills.
+     - The read-protocol Murphi model (``make model``). No top-level test yet,
+       because the cache is not built.
+   * - MC2
+     - Two missing lookups of one set on consecutive cycles: a stall keyed
+       only on the compare stage let the second tag read meet the first
+       reservation write on the same 1R1W address.
+     - Wrong result
+     - A lookup enters the tag read only when no lookup of the same set is in
+       that stage or later, and there is no tag bypass.
+     - The pipeline Murphi model. No top-level test yet (cache not built).
+   * - MC3
+     - A hit to a way was in the bank pipeline when software turned the way
+       off, and the change read a powered-down way.
+     - Wrong result
+     - Reservations into the way stop at once, hits continue, and the way is
+       cleared and powered down only once it has no pending line and the
+       bank's tag read, compare and data read stages are empty.
+     - The pipeline Murphi model. No top-level test yet (cache not built).
