@@ -278,6 +278,17 @@ Memories
 RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
 model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
 with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
+The Murphi models fixed three cache rules that the plan left open.
+Invalidate-all clears every valid bit and marks every pending way as
+cancelled, and a fill into a cancelled way leaves its line invalid, so no
+epoch travels with a fill. A lookup enters the tag read only when no lookup of
+the same set is in the tag pipeline. A way change stops reservations into the
+way at once, lets hits continue, and clears and powers down the way once it
+has no pending line and the bank pipeline is empty. In the window, the compare
+also checks the row in the select stage, and the allocation re-check compares
+the leader's row key as well as its state, because a freed entry index can be
+handed to another row before allocation.
+
 Each way of the cache data is split into four banks selected by line address
 bits [7:6], like the tags, so the tag-bank arbitration between the ports also
 keeps two hits on one way in one cycle apart.

@@ -888,7 +888,7 @@ and with any way mask. They change only the counters and the memory traffic.
 This holds as long as memory does not change under a job. Software that writes
 a table's rows in memory must write ``CACHE_INVALIDATE`` afterwards and before
 posting a job that reads them, whether the cache is enabled or not, because the
-coalescing windows can also hold a row in flight. Rows requested after the
+coalescing windows can also hold a row in flight. Rows allocated after the
 invalidate is taken use no data fetched before it.
 
 The cache serves only tables with the cacheable bit set and only while
