@@ -920,7 +920,7 @@ Ordering between requests
    * - APB write of a table descriptor and a job's snapshot of it
      - Each 32-bit word is seen old or new. Software must avoid it.
    * - Invalidate or way change and lookups or fills in flight
-     - Rows requested after the invalidate use no older data. Results never
+     - Rows allocated after the invalidate use no older data. Results never
        depend on the order.
    * - Completion ring full
      - The record waits in its slot. Fetching stops when every slot is held.

@@ -110,6 +110,7 @@ pass count.
 | Traffic target (40% served by cache or coalescing) missed | 0% measured by `traffic_zipf`, because of the two items above. |
 | Idle-power target not measured | No OpenSTA `report_power` run has been made. The `idle` test can write the waveform it needs. |
 | 400 MHz on ASAP7 not measured | `make synth` and `make pnr` have not been run. Paths to watch: the index-buffer read into the row multiply, the unpack `ready` path into the lane-group clock enables, the job engine's abort decision, and the combinational R, B and W paths through `mk_ctl_axi`. |
+| Full-size synthesis does not finish | A trial `make synth` stopped after ABC had run 27 minutes on the flattened design. The full size needs hierarchical synthesis or reduced sizes. `syn/config.mk` sets `-nofsm` (Yosys crashed in FSM extraction) and raises `SYNTH_MEMORY_MAX_BITS` to 10,240 for the read tracker's 9,728-bit burst table, which is a flop table read in the same cycle. |
 | Unit clock gating not connected | The power controller computes the unit clock enables (visible in `POWER_STATUS`), but the top does not gate unit clocks yet. Lane groups are gated inside unpack and the reduction datapath. |
 | Single-beat rows at 72% to 76% data cycles | The budget estimates about 93% for 256 entries at 264 cycles. There is no target for this case. |
 | Per-port `bags_discarded` can overflow | The port sums the address generator's and the reduction datapath's discard counts into a 2-bit field. Four discards of one slot in one cycle would wrap and hang the job. `mk_port_chk` asserts against it, and no test has hit it. |
