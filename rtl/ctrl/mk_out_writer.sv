@@ -112,6 +112,11 @@ module mk_out_writer
   logic signed [VECTOR_BYTES_WIDTH+1:0] beat_end;
   logic beat_pop;
   logic beat_fifo_valid;
+
+  // the credits bound the beat fifo, so its full flag is only checked by the fifo's checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic beat_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CTL_DATA_WIDTH-1:0] beat_fifo_data;
   logic [CTL_BEAT_BYTES-1:0] beat_fifo_strobe;
 
@@ -360,7 +365,8 @@ module mk_out_writer
       .push_data({beat_strobe, beat_data}),
       .pop(beat_pop),
       .pop_valid(beat_fifo_valid),
-      .pop_data({beat_fifo_strobe, beat_fifo_data})
+      .pop_data({beat_fifo_strobe, beat_fifo_data}),
+      .full(beat_fifo_full)
   );
 
   // address, write and response side

@@ -75,8 +75,9 @@ module mk_out_writer_axi
   response_entry_t response_push_entry;
   logic burst_room;
   logic response_room;
-  logic [$clog2(BURST_QUEUE_DEPTH):0] burst_count;
-  logic [$clog2(RESPONSE_QUEUE_DEPTH):0] response_count;
+  logic burst_full;
+  logic response_full;
+  logic bag_queue_full;
 
   // write side
   logic burst_valid;
@@ -101,21 +102,11 @@ module mk_out_writer_axi
       .push_data({bag_slot, bag_address, bag_length}),
       .pop(bag_queue_pop),
       .pop_valid(bag_queue_valid),
-      .pop_data(bag_head)
+      .pop_data(bag_head),
+      .full(bag_queue_full)
   );
 
-  logic [$clog2(WRITE_BAG_DEPTH):0] bag_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bag_count <= '0;
-    end else begin
-      bag_count <= bag_count + ($clog2(WRITE_BAG_DEPTH) + 1)'(bag_valid) -
-          ($clog2(WRITE_BAG_DEPTH) + 1)'(bag_queue_pop);
-    end
-  end
-
-  assign bag_queue_room = bag_count < ($clog2(WRITE_BAG_DEPTH) + 1)'(WRITE_BAG_DEPTH);
+  assign bag_queue_room = !bag_queue_full;
   assign bag_ready = bag_queue_room;
 
   // burst sizing: 16 beats at most, never across 4 kb
@@ -131,8 +122,8 @@ module mk_out_writer_axi
     end
   end
 
-  assign burst_room = burst_count < ($clog2(BURST_QUEUE_DEPTH) + 1)'(BURST_QUEUE_DEPTH);
-  assign response_room = response_count < ($clog2(RESPONSE_QUEUE_DEPTH) + 1)'(RESPONSE_QUEUE_DEPTH);
+  assign burst_room = !burst_full;
+  assign response_room = !response_full;
   assign decide = bag_loaded && !aw_pending && burst_room && response_room;
   assign abort_now = dropping || jobs.aborted[current_slot];
   assign bag_queue_pop = !bag_loaded && bag_queue_valid;
@@ -229,26 +220,10 @@ module mk_out_writer_axi
       .push_data(burst_push_entry),
       .pop(burst_pop),
       .pop_valid(burst_valid),
-      .pop_data(burst_head)
+      .pop_data(burst_head),
+      .full(burst_full)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      burst_count <= '0;
-      response_count <= '0;
-    end else begin
-      burst_count <= burst_count + ($clog2(
-          BURST_QUEUE_DEPTH
-      ) + 1)'(burst_push) - ($clog2(
-          BURST_QUEUE_DEPTH
-      ) + 1)'(burst_pop);
-      response_count <= response_count + ($clog2(
-          RESPONSE_QUEUE_DEPTH
-      ) + 1)'(response_push) - ($clog2(
-          RESPONSE_QUEUE_DEPTH
-      ) + 1)'(response_pop);
-    end
-  end
 
   // write channel
   assign burst_beat_last = beat_count == burst_head.beats - 1'b1;
@@ -278,7 +253,8 @@ module mk_out_writer_axi
       .push_data(response_push_entry),
       .pop(response_pop),
       .pop_valid(response_valid),
-      .pop_data(response_head)
+      .pop_data(response_head),
+      .full(response_full)
   );
 
   assign output_write.bready = response_valid && !response_head.marker;
@@ -323,6 +299,6 @@ module mk_out_writer_axi
     end
   end
 
-  assign outstanding = response_count != '0 || aw_pending;
+  assign outstanding = response_valid || aw_pending;
 
 endmodule

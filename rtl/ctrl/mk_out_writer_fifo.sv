@@ -8,7 +8,8 @@ module mk_out_writer_fifo #(
     input  logic [WIDTH-1:0] push_data,
     input  logic             pop,
     output logic             pop_valid,
-    output logic [WIDTH-1:0] pop_data
+    output logic [WIDTH-1:0] pop_data,
+    output logic             full
 );
 
   localparam int unsigned POINTER_WIDTH = DEPTH > 1 ? $clog2(DEPTH) : 1;
@@ -41,6 +42,7 @@ module mk_out_writer_fifo #(
   end
 
   assign pop_valid = count != '0;
-  assign pop_data  = entries[read_pointer];
+  assign pop_data = entries[read_pointer];
+  assign full = count == (POINTER_WIDTH + 1)'(DEPTH);
 
 endmodule

@@ -13,3 +13,4 @@ rtl/fp/mk_fp_narrow.sv
 rtl/ctrl/mk_out_writer_fifo.sv
 rtl/ctrl/mk_out_writer_axi.sv
 rtl/ctrl/mk_out_writer.sv
+rtl/ctrl/mk_out_writer_fifo_chk.sv

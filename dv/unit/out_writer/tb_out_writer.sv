@@ -386,9 +386,9 @@ module tb_out_writer;
           dut.flush_pending, dut.word_loaded, dut.words_left, dut.elements_left, dut.word_valid,
           dut.bag_port, dut.slice, dut.bag_format);
       $display(
-          "axi burst_valid %0d beats %0d drop %0d count %0d aw_pending %0d responses %0d loaded %0d beats_left %0d fifo %0d",
+          "axi burst_valid %0d beats %0d drop %0d count %0d aw_pending %0d responses pending %0d loaded %0d beats_left %0d fifo %0d",
           dut.axi_side.burst_valid, dut.axi_side.burst_head.beats, dut.axi_side.burst_head.drop,
-          dut.axi_side.beat_count, dut.axi_side.aw_pending, dut.axi_side.response_count,
+          dut.axi_side.beat_count, dut.axi_side.aw_pending, dut.axi_side.response_valid,
           dut.axi_side.bag_loaded, dut.axi_side.beats_left, dut.beat_fifo_valid);
       $fatal(1, "watchdog");
     end
