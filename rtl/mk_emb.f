@@ -4,6 +4,7 @@ rtl/if/mk_abort_if.sv
 rtl/if/mk_axi_read_if.sv
 rtl/if/mk_axi_write_if.sv
 rtl/if/mk_bag_if.sv
+rtl/if/mk_cache_if.sv
 rtl/if/mk_beat_if.sv
 rtl/if/mk_cache_control_if.sv
 rtl/if/mk_counter_if.sv

@@ -7,8 +7,21 @@ interface mk_row_if;
   row_request_t request;
   rob_entry_t entry;
 
-  modport requester(output valid, input ready, output request, input entry);
+  // the accepted row follows its leader instead of reading
+  logic follower;
 
-  modport tracker(input valid, output ready, input request, output entry);
+  // an entry released to unpack, its first beat read this cycle
+  logic release_valid;
+  rob_entry_t release_entry;
+
+  modport requester(
+      output valid, input ready, output request, input entry, input follower,
+      input release_valid, input release_entry
+  );
+
+  modport tracker(
+      input valid, output ready, input request, output entry, output follower,
+      output release_valid, output release_entry
+  );
 
 endinterface

@@ -80,6 +80,17 @@ package mk_pkg;
   localparam int unsigned CACHE_SETS = 256;
   localparam int unsigned CACHE_LINE_BYTES = 64;
   localparam int unsigned CACHE_TAG_BANKS = 4;
+  localparam int unsigned CACHE_WAY_WIDTH = $clog2(CACHE_WAYS);
+  localparam int unsigned CACHE_SET_WIDTH = $clog2(CACHE_SETS);
+  localparam int unsigned CACHE_BANK_WIDTH = $clog2(CACHE_TAG_BANKS);
+  localparam int unsigned LINE_ADDR_WIDTH = ADDR_WIDTH - $clog2(CACHE_LINE_BYTES);
+  localparam int unsigned CACHE_TAG_WIDTH = LINE_ADDR_WIDTH - CACHE_SET_WIDTH;
+  localparam int unsigned CACHE_CONTEXT_WIDTH = 24;
+
+  // line address [1:0] is the bank, [7:0] the set and [41:8] the tag
+  typedef logic [LINE_ADDR_WIDTH-1:0] line_address_t;
+  typedef logic [CACHE_WAY_WIDTH-1:0] cache_way_t;
+  typedef logic [CACHE_CONTEXT_WIDTH-1:0] cache_context_t;
 
   // row formats
   typedef enum logic [2:0] {

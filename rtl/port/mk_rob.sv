@@ -96,6 +96,7 @@ module mk_rob #(
   assign row.ready = running && !entries_full && (BEAT_INDEX_WIDTH + 1)'(need_beats) <= beats_free &&
       (queue_ready || no_beats);
   assign row.entry = rob_entry_t'(alloc_entry);
+  assign row.follower = 1'b0;
   assign accept = row.valid && row.ready;
 
   assign alloc_info = '{
@@ -267,6 +268,9 @@ module mk_rob #(
       row_slot <= entry_slot[head];
     end
   end
+
+  assign row.release_valid = issue && row_start;
+  assign row.release_entry = rob_entry_t'(head);
 
   // buffers
   logic [ROW_DATA_WIDTH-1:0] buffer_read_data;

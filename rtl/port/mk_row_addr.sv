@@ -36,7 +36,8 @@ module mk_row_addr
   // the coalescing window is not built yet, so neither the cache control nor the entry is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{cache_control.enable, cache_control.invalidate, row.entry};
+  assign unused_inputs = ^{cache_control.enable, cache_control.invalidate, row.entry, row.follower,
+      row.release_valid, row.release_entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign coalesced = 1'b0;
