@@ -389,11 +389,11 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0098
      - ``COUNT_HITS_LO``/``HI``
      - RO
-     - Rows served by the hot-row cache.
+     - Rows whose every beat was served by the hot-row cache.
    * - 0x00A0
      - ``COUNT_COALESCED_LO``/``HI``
      - RO
-     - Rows served by an earlier read of the same row.
+     - Rows served by an earlier read of the same row (coalesced followers).
    * - 0x00A8
      - ``COUNT_STALLS_LO``/``HI``
      - RO
@@ -885,7 +885,11 @@ Hot-row cache and coalescing
 The hot-row cache and the coalescing windows never change a result: every
 output and completion record is the same with the cache enabled or disabled
 and with any way mask. They change only the counters and the memory traffic.
-This holds as long as memory does not change under a job. Software that writes
+This holds as long as memory does not change under a job, and an error response
+counts as part of the memory contents: a line is filled only by a read without
+error, so a row that failed is read from memory again the next time, and gets
+the same result only if memory answers it the same way. A follower takes its
+leader's data and error. Software that writes
 a table's rows in memory must write ``CACHE_INVALIDATE`` afterwards and before
 posting a job that reads them, whether the cache is enabled or not, because the
 coalescing windows can also hold a row in flight. Rows allocated after the
