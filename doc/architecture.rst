@@ -125,19 +125,25 @@ accumulator words (``mk_open_if``) and leaves it when its last row issues, so
 the next bag starts while older rows are still in flight. The scheduler issues
 one row a cycle, round-robin across the slots, and never reorders rows within a
 bag. The row address, base + index x pitch, comes from a three-stage 48 x 16
-multiply. The window compare stages follow, then the allocation stage, which
-takes a reorder-buffer entry and beat space for the row and stalls when either
-is short.
+multiply. Rows then wait in an 8-entry request queue and pass the window's
+compare and select stages and the allocation stage, which takes a
+reorder-buffer entry and beat space for the row and stalls when either is
+short. The three stages after the queue stall together with allocation, so a
+row is compared against the window as it stands next to its allocation.
 
 Coalescing window
 ~~~~~~~~~~~~~~~~~
 
-The window holds the 64 most recent leaders keyed by the exact row address and
-length, with each leader's reorder-buffer entry. A leader enters the window in
-its allocation cycle and leaves it when it is released to unpack. A match found
-in the compare stage is checked again in the allocation cycle against the
-leader's current state, and stands only if the leader is still allocated and
-not yet released. A follower's entry reads the leader's beats and tail, and
+The window holds the 64 most recent leaders keyed by the exact row address,
+length and format, because a follower uses the tail captured for its leader,
+with each leader's reorder-buffer entry. A leader enters the window in its
+allocation cycle, overwriting the oldest slot, and leaves it when it is
+released to unpack. The compare covers the stored leaders, the row allocated
+in the same cycle and the row that allocates next. A match is dropped in any
+stage when its slot loses its leader by release, overwrite or invalidate, and
+an invalidate wins over an insert in the same cycle. In the allocation cycle
+the reorder buffer checks the match once more, and it stands only if the
+leader is still allocated and not released in that cycle. A follower's entry reads the leader's beats and tail, and
 the leader's beat space is freed only after its youngest follower is consumed.
 Invalidate-all clears both windows and cancels matches in the compare and
 allocation stages, so a job posted after a table update never follows a leader
