@@ -122,8 +122,11 @@ outside the row are ignored. Up to 256 bursts can be outstanding on each
 manager, on 16 IDs with at most 16 outstanding bursts per ID. The subordinate
 may return bursts of different IDs in any order and may interleave their beats.
 Beats of one ID must return in request order, as AXI4 requires. ``rready`` is
-high whenever the block is out of reset, except that a port may hold it for a
-cycle while its beat buffer write port serves cache hit data.
+high whenever the block is out of reset, except that a port holds it low for a
+cycle at a time while its beat buffer write port serves cache hit data, and for
+as long as the cache's fill queue of the port is full. Fills yield only to hit
+reads, and hits stop once the port's reorder buffer waits on the held
+response, so ``rready`` always rises again.
 
 Control manager
 ~~~~~~~~~~~~~~~
