@@ -388,11 +388,13 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0090
      - ``COUNT_BYTES_LO``/``HI``
      - RO
-     - Row bytes read from memory (64-bit, ``HI`` at 0x0094).
+     - Row bytes read from memory, 64 for every R beat received on either
+       row manager, error responses included (64-bit, ``HI`` at 0x0094).
    * - 0x0098
      - ``COUNT_HITS_LO``/``HI``
      - RO
-     - Rows whose every beat was served by the hot-row cache.
+     - Rows looked up in the hot-row cache whose every beat hit. Rows that
+       are not read (zeroed rows, markers) and followers are not counted.
    * - 0x00A0
      - ``COUNT_COALESCED_LO``/``HI``
      - RO
@@ -401,7 +403,8 @@ no effect. ``pstrb`` selects the bytes written.
      - ``COUNT_STALLS_LO``/``HI``
      - RO
      - Cycles in which a port had a row to allocate that its reorder buffer
-       did not take (no entry, no beat space or a full burst queue).
+       did not take (no entry, no beat space or a full burst queue), counted
+       per port, so a cycle in which both ports wait adds two.
    * - 0x00B0
      - ``COUNT_CLEAR``
      - WO
@@ -899,9 +902,12 @@ coalescing windows can also hold a row in flight. Rows allocated after the
 invalidate is taken use no data fetched before it.
 
 The cache serves only tables with the cacheable bit set and only while
-``CACHE_ENABLE`` is 1. A write to ``WAY_ENABLE`` starts a way change.
-``WAY_CHANGE_BUSY`` is high until the ways being turned off have no pending
-fill and are invalid. The ``WAY_CHANGE`` interrupt is set when it ends. A
+``CACHE_ENABLE`` is 1. A write to ``WAY_ENABLE`` that changes the mask starts
+a way change. ``WAY_CHANGE_BUSY`` is high until the ways being turned off have
+no pending fill and are invalid, and for at least one cycle when ways are only
+turned on. The ``WAY_CHANGE`` interrupt is set when it ends. A write of the
+mask already in force starts nothing and sets no interrupt. A way that is
+turned on again starts invalid. A
 further write to ``WAY_ENABLE`` while busy completes with ``pslverr``.
 
 Power
