@@ -276,6 +276,11 @@ M22 turns one ``+`` into ``-`` in the sum of the three ``bags_sent`` event
 counts in ``mk_port``. Every source ties that count to zero, so the sum cannot
 change. It survived ``fp32_sum_many_bags`` and eqy proves it equivalent.
 
+M17 was drawn on the infinity result of ``mk_fp_dequant``. That select has
+since moved into ``mk_fp_normalize``, the normalize and round stage that
+``mk_fp_dequant`` and ``mk_fp_fma`` share, so the row names the same line
+there. The mutant now reaches both units, and ``fp_misc`` still kills it.
+
 M13 sets ``qdeny`` in the ``default`` branch of the Q-Channel state machine.
 The state register holds three states in two bits, is reset and is only ever
 assigned one of them, so the branch is never taken. M13 takes the second and

@@ -29,6 +29,7 @@ rtl/fp/mk_fp_fma.sv
 rtl/fp/mk_fp_lzc.sv
 rtl/fp/mk_fp_max.sv
 rtl/fp/mk_fp_narrow.sv
+rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_round.sv
 rtl/fp/mk_fp_widen.sv
 rtl/port/mk_port.sv

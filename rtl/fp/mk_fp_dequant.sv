@@ -18,7 +18,6 @@ module mk_fp_dequant
   localparam int FIELD_WIDTH = ADDEND_TOP + SIG_WIDTH;
   localparam int SUM_WIDTH = FIELD_WIDTH + 1;
   localparam int SHIFT_WIDTH = $clog2(FIELD_WIDTH + 1);
-  localparam int COUNT_WIDTH = $clog2(SUM_WIDTH + 1);
   localparam int EXPONENT_WIDTH = FP32_EXP_WIDTH + 1;
   localparam int TRAILING_WIDTH = $clog2(SIG_WIDTH + 1);
   localparam int DISTANCE_WIDTH = EXPONENT_WIDTH + 1;
@@ -121,15 +120,15 @@ module mk_fp_dequant
     s1_inf_sign <= product_inf ? product_sign : unpack_bias.sign;
   end
 
-  // sum, magnitude and leading zeros
+  // sum and magnitude
   logic subtract;
   logic [SUM_WIDTH-1:0] product_term;
   logic [SUM_WIDTH:0] sum;
   logic [SUM_WIDTH-1:0] reverse;
   logic negative;
   logic [SUM_WIDTH-1:0] magnitude;
-  logic [SUM_WIDTH-1:0] limit_marker;
-  logic [COUNT_WIDTH-1:0] normalize_shift;
+  logic sum_sign;
+  logic zero_sign;
 
   assign subtract = s1_product_sign ^ s1_addend_sign;
   assign product_term = SUM_WIDTH'(s1_product) << PRODUCT_OFFSET;
@@ -139,72 +138,24 @@ module mk_fp_dequant
   assign reverse = SUM_WIDTH'(s1_addend) - product_term;
   assign negative = sum[SUM_WIDTH];
   assign magnitude = negative ? reverse : sum[SUM_WIDTH-1:0];
+  assign sum_sign = negative ? s1_addend_sign : s1_product_sign;
+  assign zero_sign = s1_product_sign & s1_addend_sign;
 
-  assign limit_marker = s1_exponent_base < EXPONENT_WIDTH'(SUM_WIDTH) ?
-      {1'b1, {(SUM_WIDTH - 1) {1'b0}}} >> s1_exponent_base : '0;
-
-  mk_fp_lzc #(
-      .WIDTH(SUM_WIDTH)
-  ) u_lzc (
-      .value(magnitude | limit_marker),
-      .count(normalize_shift)
+  // stages 2 and 3
+  mk_fp_normalize #(
+      .SUM_WIDTH(SUM_WIDTH),
+      .EXPONENT_WIDTH(EXPONENT_WIDTH),
+      .STAGES(2)
+  ) u_normalize (
+      .clk(clk),
+      .magnitude(magnitude),
+      .exponent_base(s1_exponent_base),
+      .sign(sum_sign),
+      .zero_sign(zero_sign),
+      .invalid(s1_invalid),
+      .infinite(s1_infinite),
+      .inf_sign(s1_inf_sign),
+      .result(result)
   );
-
-  // stage 2
-  logic [SUM_WIDTH-1:0] s2_magnitude;
-  logic [COUNT_WIDTH-1:0] s2_shift;
-  logic [EXPONENT_WIDTH-1:0] s2_exponent_base;
-  logic s2_sign;
-  logic s2_zero;
-  logic s2_invalid;
-  logic s2_infinite;
-  logic s2_inf_sign;
-
-  always_ff @(posedge clk) begin
-    s2_magnitude <= magnitude;
-    s2_shift <= normalize_shift;
-    s2_exponent_base <= s1_exponent_base;
-    if (magnitude == '0) begin
-      s2_sign <= s1_product_sign & s1_addend_sign;
-    end else begin
-      s2_sign <= negative ? s1_addend_sign : s1_product_sign;
-    end
-    s2_zero <= magnitude == '0;
-    s2_invalid <= s1_invalid;
-    s2_infinite <= s1_infinite;
-    s2_inf_sign <= s1_inf_sign;
-  end
-
-  // normalize and round
-  logic [SUM_WIDTH-1:0] normalized;
-  logic [31:0] rounded;
-
-  assign normalized = s2_magnitude << s2_shift;
-
-  mk_fp_round #(
-      .EXP_WIDTH(FP32_EXP_WIDTH),
-      .MAN_WIDTH(FP32_MAN_WIDTH),
-      .EXPONENT_WIDTH(EXPONENT_WIDTH)
-  ) u_round (
-      .sign(s2_sign),
-      .exponent(s2_exponent_base - EXPONENT_WIDTH'(s2_shift)),
-      .significand(normalized[SUM_WIDTH-1-:SIG_WIDTH]),
-      .guard(normalized[SUM_WIDTH-1-SIG_WIDTH]),
-      .sticky(|normalized[SUM_WIDTH-2-SIG_WIDTH:0]),
-      .result(rounded)
-  );
-
-  // stage 3
-  always_ff @(posedge clk) begin
-    if (s2_invalid) begin
-      result <= FP32_CANONICAL_NAN;
-    end else if (s2_infinite) begin
-      result <= {s2_inf_sign, FP32_EXP_MAX, {FP32_MAN_WIDTH{1'b0}}};
-    end else if (s2_zero) begin
-      result <= {s2_sign, {(FP32_WIDTH - 1) {1'b0}}};
-    end else begin
-      result <= rounded;
-    end
-  end
 
 endmodule

@@ -21,7 +21,6 @@ module mk_fp_fma
   localparam int FIELD_WIDTH = ADDEND_TOP + SIG_WIDTH;
   localparam int SUM_WIDTH = FIELD_WIDTH + 1;
   localparam int SHIFT_WIDTH = $clog2(FIELD_WIDTH + 1);
-  localparam int COUNT_WIDTH = $clog2(SUM_WIDTH + 1);
   localparam int EXPONENT_WIDTH = FP32_EXP_WIDTH + 1;
   localparam int TRAILING_WIDTH = $clog2(SIG_WIDTH + 1);
   localparam int DISTANCE_WIDTH = EXPONENT_WIDTH + 2;
@@ -174,103 +173,32 @@ module mk_fp_fma
     s2_inf_sign <= s1_inf_sign;
   end
 
-  // magnitude and leading zeros
+  // magnitude
   logic negative;
   logic [SUM_WIDTH-1:0] magnitude;
-  logic [SUM_WIDTH-1:0] limit_marker;
-  logic [COUNT_WIDTH-1:0] normalize_shift;
+  logic sum_sign;
+  logic zero_sign;
 
-  assign negative = s2_sum[SUM_WIDTH];
+  assign negative  = s2_sum[SUM_WIDTH];
   assign magnitude = negative ? SUM_WIDTH'(-s2_sum) : s2_sum[SUM_WIDTH-1:0];
+  assign sum_sign  = negative ? s2_addend_sign : s2_product_sign;
+  assign zero_sign = s2_product_sign & s2_addend_sign;
 
-  // a marker bit at the subnormal limit stops the count there
-  assign limit_marker = s2_exponent_base < EXPONENT_WIDTH'(SUM_WIDTH) ?
-      {1'b1, {(SUM_WIDTH - 1) {1'b0}}} >> s2_exponent_base : '0;
-
-  mk_fp_lzc #(
-      .WIDTH(SUM_WIDTH)
-  ) u_lzc (
-      .value(magnitude | limit_marker),
-      .count(normalize_shift)
+  // stages 3 to 5
+  mk_fp_normalize #(
+      .SUM_WIDTH(SUM_WIDTH),
+      .EXPONENT_WIDTH(EXPONENT_WIDTH),
+      .STAGES(3)
+  ) u_normalize (
+      .clk(clk),
+      .magnitude(magnitude),
+      .exponent_base(s2_exponent_base),
+      .sign(sum_sign),
+      .zero_sign(zero_sign),
+      .invalid(s2_invalid),
+      .infinite(s2_infinite),
+      .inf_sign(s2_inf_sign),
+      .result(result)
   );
-
-  // stage 3, where an exact zero is negative only if both terms are
-  logic [SUM_WIDTH-1:0] s3_magnitude;
-  logic [COUNT_WIDTH-1:0] s3_shift;
-  logic [EXPONENT_WIDTH-1:0] s3_exponent_base;
-  logic s3_sign;
-  logic s3_zero_sign;
-  logic s3_zero;
-  logic s3_invalid;
-  logic s3_infinite;
-  logic s3_inf_sign;
-
-  always_ff @(posedge clk) begin
-    s3_magnitude <= magnitude;
-    s3_shift <= normalize_shift;
-    s3_exponent_base <= s2_exponent_base;
-    s3_sign <= negative ? s2_addend_sign : s2_product_sign;
-    s3_zero_sign <= s2_product_sign & s2_addend_sign;
-    s3_zero <= magnitude == '0;
-    s3_invalid <= s2_invalid;
-    s3_infinite <= s2_infinite;
-    s3_inf_sign <= s2_inf_sign;
-  end
-
-  // normalize
-  logic [SUM_WIDTH-1:0] normalized;
-
-  assign normalized = s3_magnitude << s3_shift;
-
-  // stage 4
-  logic [SIG_WIDTH-1:0] s4_significand;
-  logic s4_guard;
-  logic s4_sticky;
-  logic [EXPONENT_WIDTH-1:0] s4_exponent;
-  logic s4_sign;
-  logic s4_zero;
-  logic s4_invalid;
-  logic s4_infinite;
-  logic s4_inf_sign;
-
-  always_ff @(posedge clk) begin
-    s4_significand <= normalized[SUM_WIDTH-1-:SIG_WIDTH];
-    s4_guard <= normalized[SUM_WIDTH-1-SIG_WIDTH];
-    s4_sticky <= |normalized[SUM_WIDTH-2-SIG_WIDTH:0];
-    s4_exponent <= s3_exponent_base - EXPONENT_WIDTH'(s3_shift);
-    s4_sign <= s3_zero ? s3_zero_sign : s3_sign;
-    s4_zero <= s3_zero;
-    s4_invalid <= s3_invalid;
-    s4_infinite <= s3_infinite;
-    s4_inf_sign <= s3_inf_sign;
-  end
-
-  // round and select
-  logic [31:0] rounded;
-
-  mk_fp_round #(
-      .EXP_WIDTH(FP32_EXP_WIDTH),
-      .MAN_WIDTH(FP32_MAN_WIDTH),
-      .EXPONENT_WIDTH(EXPONENT_WIDTH)
-  ) u_round (
-      .sign(s4_sign),
-      .exponent(s4_exponent),
-      .significand(s4_significand),
-      .guard(s4_guard),
-      .sticky(s4_sticky),
-      .result(rounded)
-  );
-
-  always_ff @(posedge clk) begin
-    if (s4_invalid) begin
-      result <= FP32_CANONICAL_NAN;
-    end else if (s4_infinite) begin
-      result <= {s4_inf_sign, FP32_EXP_MAX, {FP32_MAN_WIDTH{1'b0}}};
-    end else if (s4_zero) begin
-      result <= {s4_sign, {(FP32_WIDTH - 1) {1'b0}}};
-    end else begin
-      result <= rounded;
-    end
-  end
 
 endmodule

@@ -12,6 +12,7 @@ rtl/lib/mk_clock_gate_chk.sv
 rtl/fp/mk_fp_lzc.sv
 rtl/fp/mk_fp_align.sv
 rtl/fp/mk_fp_round.sv
+rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_fma.sv
 rtl/fp/mk_fp_max.sv
 rtl/port/mk_reduce_group.sv
