@@ -24,16 +24,21 @@ FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 LINT_JOBS := $(foreach top,$(TOPS),$(foreach build,design simulation asap7,lint/$(top)/$(build)))
 ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top)/$(build)))
 
-.PHONY: ci lint elab test mutants model formal synth pnr clean
+.PHONY: ci checks lint elab test mutants model formal synth pnr clean
 
-ci: lint elab test mutants
+# One make runs every check, and the test and mutant runners take their processes from its
+# jobserver, so lint, elab and every Verilator build share the JOBS slots. The runners start
+# first because the top-level harness build is the longest single chain.
+ci:
+	+@$(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks
+
+checks: test mutants $(ELAB_JOBS) $(LINT_JOBS)
 
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_JOBS)
+	+@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_JOBS)
 
 elab:
-	@mkdir -p $(BUILD)/elab
-	@$(MAKE) --no-print-directory -j$(JOBS) $(ELAB_JOBS)
+	+@$(MAKE) --no-print-directory -j$(JOBS) $(ELAB_JOBS)
 
 lint/%:
 	@echo "lint $(subst /, ,$*)"
@@ -48,19 +53,21 @@ elab/%/slang:
 
 elab/%/design:
 	@echo "elab $* design"
+	@mkdir -p $(BUILD)/elab
 	@yosys -q -l $(BUILD)/elab/$*.log \
 	  -p 'read_slang --keep-hierarchy --top $* $(FILES_design); $(ELAB_CHECKS)'
 
 elab/%/asap7:
 	@echo "elab $* asap7"
+	@mkdir -p $(BUILD)/elab
 	@yosys -q -l $(BUILD)/elab/$*_asap7.log \
 	  -p 'read_slang --keep-hierarchy --top $* $(FILES_asap7) $(BLACKBOXES); $(ELAB_CHECKS)'
 
 test:
-	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+	+python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
+	+python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
 
 model:
 	@mkdir -p $(BUILD)/model

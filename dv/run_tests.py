@@ -1,21 +1,128 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
+import queue
+import re
+import select
 import shlex
+import shutil
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SEEDS = (1, 2)
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
 ]
+
+# -O1 compiles the generated code in about three quarters of the time of the default -Os, and
+# the setup code runs once
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
+RUNTIME_TOP = "runtime_stub"
+JOBSERVER = re.compile(r"--jobserver-auth=fifo:(\S+)")
+
+
+class Slots:
+    """Process slots taken from a make jobserver, the calling make's or one of our own."""
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.implicit = True
+        self.folder = None
+        self.fd = None
+        self.env = dict(os.environ)
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = JOBSERVER.search(flags)
+        if match:
+            try:
+                self.fd = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                self.fd = None
+        if self.fd is not None:
+            return
+
+        # every make below joins this jobserver, so the run never has more than jobs processes
+        jobs = max(1, jobs)
+        self.folder = tempfile.mkdtemp(prefix="mk_jobs_")
+        path = os.path.join(self.folder, "fifo")
+        os.mkfifo(path)
+        self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+        os.write(self.fd, b"+" * (jobs - 1))
+        words = flags.split()
+        split = words.index("--") if "--" in words else len(words)
+        options = [word for word in words[:split]
+                   if not re.match(r"-j\d*$|--jobserver-auth=", word)]
+        if options and not options[0].startswith("-"):
+            options[0] = "-" + options[0]
+        self.env["MAKEFLAGS"] = " ".join(
+            options + [f"-j{jobs}", f"--jobserver-auth=fifo:{path}"] + words[split:])
+
+    def try_acquire(self):
+        with self.lock:
+            if self.implicit:
+                self.implicit = False
+                return b""
+            try:
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                return None
+            return token or None
+
+    def acquire(self):
+        while True:
+            token = self.try_acquire()
+            if token is not None:
+                return token
+            select.select([self.fd], [], [], 0.1)
+
+    def release(self, token):
+        with self.lock:
+            if token == b"":
+                self.implicit = True
+            else:
+                os.write(self.fd, token)
+
+    def close(self):
+        os.close(self.fd)
+        if self.folder is not None:
+            shutil.rmtree(self.folder, ignore_errors=True)
+
+
+class Build:
+    def __init__(self, name, steps, log, after=()):
+        self.name = name
+        self.steps = steps
+        self.log = log
+        self.after = list(after)
+        self.error = None
+        self.finished = False
+
+    def run(self, env):
+        self.log.parent.mkdir(parents=True, exist_ok=True)
+        try:
+            with open(self.log, "w") as log:
+                for command, cwd in self.steps:
+                    if callable(command):
+                        command(log, env)
+                        continue
+                    log.write("$ " + shlex.join(command) + "\n")
+                    log.flush()
+                    result = subprocess.run(command, cwd=cwd, env=env, stdout=log,
+                                            stderr=subprocess.STDOUT)
+                    if result.returncode != 0:
+                        self.error = f"build failed, see {self.log}"
+                        break
+        except (OSError, subprocess.CalledProcessError) as error:
+            self.error = f"build failed: {error}"
+
+    def skip(self, reason):
+        self.error = reason
 
 
 class Test:
@@ -24,21 +131,38 @@ class Test:
         self.groups = groups
         self.command = command
         self.cwd = cwd
-        self.build = build
-        self.env = env
+        self.after = [build] if build is not None else []
+        self.env = env or {}
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.finished = False
 
+    def run(self, env, timeout, log_dir):
+        log_path = log_dir / (self.name.replace(":", "_").replace("/", "_") + ".log")
+        start = time.monotonic()
+        try:
+            with open(log_path, "w") as log:
+                log.write("$ " + shlex.join(self.command) + "\n")
+                log.flush()
+                result = subprocess.run(self.command, cwd=self.cwd, env=dict(env, **self.env),
+                                        stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                        timeout=timeout, text=True, errors="replace")
+                log.write(result.stdout)
+            passed = result.returncode == 0
+            if self.groups[0] not in ("tb", "check"):
+                passed = passed and "PASS" in result.stdout.splitlines()
+            self.status = "PASS" if passed else "FAIL"
+            if not passed:
+                self.detail = f"exit {result.returncode}, see {log_path}"
+        except subprocess.TimeoutExpired:
+            self.status, self.detail = "FAIL", f"timed out after {timeout} s, see {log_path}"
+        except OSError as error:
+            self.status, self.detail = "FAIL", str(error)
+        self.seconds = time.monotonic() - start
 
-class Build:
-    def __init__(self, name, steps, log, after=None):
-        self.name = name
-        self.steps = steps
-        self.log = log
-        self.after = after
-        self.error = None
-        self.done = threading.Event()
+    def skip(self, reason):
+        self.status, self.detail = "FAIL", reason
 
 
 def read_lines(path):
@@ -60,7 +184,60 @@ def known_failures():
     return known
 
 
-def unit_tests(build_dir, build_jobs):
+def make_command(obj, top, *arguments):
+    return ["make", "--no-print-directory", "-C", str(obj), "-f", f"V{top}.mk", *OPTIMIZE,
+            *arguments]
+
+
+def runtime_objects(obj, top, env):
+    query = "--eval=runtime-objects: ; @echo $(VK_GLOBAL_OBJS)"
+    result = subprocess.run(make_command(obj, top, query, "runtime-objects"), env=env,
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def dry_run(obj, top, target, env):
+    result = subprocess.run(make_command(obj, top, "-n", "-B", target), env=env,
+                            capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def runtime_build(runtime):
+    """The Verilator runtime objects of a bench with a delay, built once for every bench to link."""
+    obj = runtime / "obj"
+
+    def write_stub(log, env):
+        runtime.mkdir(parents=True, exist_ok=True)
+        (runtime / f"{RUNTIME_TOP}.sv").write_text(
+            f"module {RUNTIME_TOP};\n  initial #1 $finish;\nendmodule\n")
+
+    steps = [
+        (write_stub, None),
+        (["verilator", *VERILATOR_FLAGS, "--top-module", RUNTIME_TOP, "-Mdir", str(obj),
+          str(runtime / f"{RUNTIME_TOP}.sv")], ROOT),
+        (make_command(obj, RUNTIME_TOP), ROOT),
+    ]
+    return Build("runtime", steps, runtime / "runtime.build.log")
+
+
+def reuse_runtime(obj, top, runtime):
+    """Copy in the runtime objects that make would compile exactly as it did for the stub."""
+    def step(log, env):
+        for name in runtime_objects(obj, top, env):
+            source = runtime / "obj" / name
+            command = dry_run(obj, top, name, env)
+            if not source.exists() or command is None \
+                    or command != dry_run(runtime / "obj", RUNTIME_TOP, name, env):
+                continue
+            for path in (source, source.with_suffix(".d")):
+                if path.exists():
+                    shutil.copy2(path, obj / path.name)
+                    os.utime(obj / path.name)
+            log.write(f"reused {source}\n")
+    return step
+
+
+def unit_tests(build_dir, runtime, runtime_job):
     builds, tests = [], []
     for unit_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         unit = unit_dir.name
@@ -87,30 +264,34 @@ def unit_tests(build_dir, build_jobs):
             builds.append(generate)
         for variant, extra in variants:
             obj = out / variant
-            compile_step = (
-                ["verilator", *VERILATOR_FLAGS, "--top-module", top,
-                 "-j", str(build_jobs), "-Mdir", str(obj), "-o", f"V{top}"]
+            verilate = Build(f"{variant} verilate", [(
+                ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-Mdir", str(obj),
+                 "-o", f"V{top}"]
                 + (["-f", str((unit_dir / "files.f").relative_to(ROOT))]
                    if (unit_dir / "files.f").exists() else [])
                 + extra + [str(bench.relative_to(ROOT))],
                 ROOT,
-            )
-            build = Build(variant, [compile_step], out / f"{variant}.build.log", generate)
-            builds.append(build)
+            )], out / f"{variant}.verilate.log")
+            steps = [(reuse_runtime(obj, top, runtime), None), (make_command(obj, top), ROOT)]
+            build = Build(variant, steps, out / f"{variant}.build.log",
+                          [verilate] + ([runtime_job] if runtime_job else []))
+            builds += [verilate, build]
             for seed in SEEDS:
                 command = [str(obj / f"V{top}"), "+verilator+rand+reset+2",
                            f"+verilator+seed+{seed}", f"+seed={seed}"]
                 if generate is not None:
                     command.append(f"+vectors={vectors}")
-                tests.append(Test(f"{variant}:{seed}", [variant, unit], command, obj, build))
+                test = Test(f"{variant}:{seed}", [variant, unit], command, obj, build)
+                if generate is not None:
+                    test.after.append(generate)
+                tests.append(test)
     return builds, tests
 
 
-def harness_tests(build_dir, build_jobs):
+def harness_tests(build_dir):
     if not (ROOT / "dv" / "tb" / "Makefile.inc").exists():
         return [], []
-    build = Build("tb", [(["make", "--no-print-directory", "tb", f"BUILD={build_dir}",
-                           f"JOBS={build_jobs}"], ROOT)],
+    build = Build("tb", [(["make", "--no-print-directory", "tb", f"BUILD={build_dir}"], ROOT)],
                   build_dir / "tb" / "tb.build.log")
     binary = build_dir / "tb" / "Vmk_emb"
     tests = []
@@ -123,9 +304,8 @@ def harness_tests(build_dir, build_jobs):
 def check_tests(build_dir):
     tests = []
     for script in sorted((ROOT / "dv" / "check").glob("*.py")):
-        env = dict(os.environ, BUILD=str(build_dir))
-        tests.append(Test(script.stem, ["check"],
-                          ["python3", str(script.relative_to(ROOT))], ROOT, env=env))
+        tests.append(Test(script.stem, ["check"], ["python3", str(script.relative_to(ROOT))],
+                          ROOT, env={"BUILD": str(build_dir)}))
     return tests
 
 
@@ -136,84 +316,89 @@ def selected(test, patterns):
     return any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns for name in names)
 
 
-def run_build(build):
-    if build.after is not None:
-        build.after.done.wait()
-        if build.after.error:
-            build.error = build.after.error
-            build.done.set()
-            return
-    build.log.parent.mkdir(parents=True, exist_ok=True)
+def run_jobs(jobs, slots, timeout, log_dir, report):
+    """Start jobs in list order once what they wait for has finished, one slot each."""
+    waiting = list(jobs)
+    done = queue.Queue()
+    running = 0
+    wake_read, wake_write = os.pipe()
+
+    def work(job, token):
+        try:
+            if isinstance(job, Test):
+                job.run(slots.env, timeout, log_dir)
+            else:
+                job.run(slots.env)
+        finally:
+            slots.release(token)
+            done.put(job)
+            os.write(wake_write, b"+")
+
     try:
-        with open(build.log, "w") as log:
-            for command, cwd in build.steps:
-                log.write("$ " + shlex.join(command) + "\n")
-                log.flush()
-                result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
-                if result.returncode != 0:
-                    build.error = f"build failed, see {build.log}"
+        while waiting or running:
+            starved = False
+            for job in list(waiting):
+                if not all(other.finished for other in job.after):
+                    continue
+                failed = next((other.error for other in job.after if other.error), None)
+                if failed:
+                    waiting.remove(job)
+                    job.skip(failed)
+                    job.finished = True
+                    report(job)
+                    continue
+                token = slots.try_acquire()
+                if token is None:
+                    starved = True
                     break
-    except OSError as error:
-        build.error = f"build failed: {error}"
-    build.done.set()
+                waiting.remove(job)
+                running += 1
+                threading.Thread(target=work, args=(job, token), daemon=True).start()
 
+            if waiting and not running and not starved:
+                raise RuntimeError("jobs wait for builds that are not scheduled")
 
-def run_test(test, log_dir, timeout):
-    if test.build is not None:
-        test.build.done.wait()
-        if test.build.error:
-            test.status, test.detail = "FAIL", test.build.error
-            return test
-    log_path = log_dir / (test.name.replace(":", "_").replace("/", "_") + ".log")
-    start = time.monotonic()
-    try:
-        with open(log_path, "w") as log:
-            log.write("$ " + shlex.join(test.command) + "\n")
-            log.flush()
-            result = subprocess.run(test.command, cwd=test.cwd, env=test.env, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                                    errors="replace")
-            log.write(result.stdout)
-        passed = result.returncode == 0
-        if test.groups[0] not in ("tb", "check"):
-            passed = passed and "PASS" in result.stdout.splitlines()
-        test.status = "PASS" if passed else "FAIL"
-        if not passed:
-            test.detail = f"exit {result.returncode}, see {log_path}"
-    except subprocess.TimeoutExpired:
-        test.status, test.detail = "FAIL", f"timed out after {timeout} s, see {log_path}"
-    except OSError as error:
-        test.status, test.detail = "FAIL", str(error)
-    test.seconds = time.monotonic() - start
-    return test
+            # Wake on a finished job or, while a job waits for a slot, on a free one. The
+            # makes below block on the jobserver, so polling it would lose every slot to them.
+            if done.empty():
+                select.select([wake_read] + ([slots.fd] if starved else []), [], [], 1.0)
+            while not done.empty():
+                os.read(wake_read, 1)
+                job = done.get()
+                running -= 1
+                job.finished = True
+                report(job)
+    finally:
+        os.close(wake_read)
+        os.close(wake_write)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Build and run the unit, top-level and Python tests.")
     parser.add_argument("--build", default="build/ci", help="output folder")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="processes at once when not run under a make jobserver")
     parser.add_argument("--tests", default="",
                         help="names or glob patterns, matched against a test, its variant or its unit")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
+    parser.add_argument("--runtime", default="",
+                        help="folder of runtime objects already built by another run")
     args = parser.parse_args()
 
     build_dir = (ROOT / args.build).resolve()
     log_dir = build_dir / "logs"
-    log_dir.mkdir(parents=True, exist_ok=True)
     patterns = args.tests.replace(",", " ").split()
     known = known_failures()
 
-    def collect(build_jobs):
-        builds, tests = unit_tests(build_dir, build_jobs)
-        harness_builds, harness = harness_tests(build_dir, build_jobs)
-        tests = [test for test in tests + harness + check_tests(build_dir) if selected(test, patterns)]
-        needed = {test.build for test in tests if test.build is not None}
-        needed |= {build.after for build in needed if build.after is not None}
-        return [build for build in builds + harness_builds if build in needed], tests
-
-    # spread the compile jobs over the builds that are needed
-    builds, tests = collect(1)
+    runtime_job = None
+    runtime = pathlib.Path(args.runtime).resolve() if args.runtime else None
+    if runtime is None:
+        runtime = build_dir / "runtime"
+        runtime_job = runtime_build(runtime)
+    builds, tests = unit_tests(build_dir, runtime, runtime_job)
+    harness_builds, harness = harness_tests(build_dir)
+    tests = [test for test in tests + harness + check_tests(build_dir) if selected(test, patterns)]
     if not tests:
         print(f"no test matches {args.tests!r}")
         return 1
@@ -221,35 +406,48 @@ def main():
         for test in tests:
             print(test.name)
         return 0
-    builds, tests = collect(max(1, args.jobs // max(1, len(builds))))
+    log_dir.mkdir(parents=True, exist_ok=True)
 
-    passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builders = [threading.Thread(target=run_build, args=(build,)) for build in builds]
-        for builder in builders:
-            builder.start()
-        futures = [pool.submit(run_test, test, log_dir, args.timeout) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            if test.status == "PASS":
-                passed += 1
-                listed = known.keys() & {test.name, *test.groups}
-                note = " (listed as a known failure)" if listed else ""
-                print(f"PASS  {test.name:32} {test.seconds:7.1f} s{note}", flush=True)
-            elif known.keys() & {test.name, *test.groups}:
-                expected += 1
-                reason = next(known[name] for name in (test.name, *test.groups) if name in known)
-                print(f"KNOWN {test.name:32} {reason} ({test.detail})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {test.name:32} {test.detail}", flush=True)
-        for builder in builders:
-            builder.join()
+    # the harness build is the longest job, so it starts first, and builds go ahead of tests
+    needed = set()
+    pending = [job for test in tests for job in test.after]
+    while pending:
+        job = pending.pop()
+        if job not in needed:
+            needed.add(job)
+            pending += job.after
+    builds = [build for build in harness_builds + ([runtime_job] if runtime_job else []) + builds
+              if build in needed]
 
-    if expected:
-        print(f"{expected} known failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    counts = {"passed": 0, "failed": 0, "expected": 0}
+
+    def report(job):
+        if isinstance(job, Build):
+            return
+        test = job
+        listed = known.keys() & {test.name, *test.groups}
+        if test.status == "PASS":
+            counts["passed"] += 1
+            note = " (listed as a known failure)" if listed else ""
+            print(f"PASS  {test.name:32} {test.seconds:7.1f} s{note}", flush=True)
+        elif listed:
+            counts["expected"] += 1
+            reason = next(known[name] for name in (test.name, *test.groups) if name in known)
+            print(f"KNOWN {test.name:32} {reason} ({test.detail})", flush=True)
+        else:
+            counts["failed"] += 1
+            print(f"FAIL  {test.name:32} {test.detail}", flush=True)
+
+    slots = Slots(args.jobs)
+    try:
+        run_jobs(builds + tests, slots, args.timeout, log_dir, report)
+    finally:
+        slots.close()
+
+    if counts["expected"]:
+        print(f"{counts['expected']} known failures")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":

@@ -11,6 +11,8 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import Slots, runtime_build  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -125,7 +127,7 @@ def classify(copy, output, tests):
     return "survived", f"{len(tests)} runs passed"
 
 
-def run_mutant(row, build, jobs, timeout, keep, tests):
+def run_mutant(row, build, env, timeout, keep, tests, runtime):
     start = time.monotonic()
     copy = build / "mutants" / row["id"]
     number = prepare(row, copy)
@@ -140,10 +142,10 @@ def run_mutant(row, build, jobs, timeout, keep, tests):
     output = ""
     for names in variants.values():
         command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build",
-                   str(copy / "build"), "--jobs", str(jobs), "--timeout", str(timeout),
+                   str(copy / "build"), "--timeout", str(timeout), "--runtime", str(runtime),
                    "--tests", " ".join(names)]
         try:
-            result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+            result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
                                     timeout=timeout * (len(names) + 2), errors="replace")
             output += result.stdout + result.stderr
             outcome, detail = classify(copy, result.stdout, names)
@@ -174,7 +176,7 @@ def eqy_script(base, top, outputs):
     ])
 
 
-def run_equivalence(row, build, jobs, timeout):
+def run_equivalence(row, build, env, timeout):
     start = time.monotonic()
     copy = build / "mutants" / row["id"]
     match = EQUIVALENT.match(row["status"])
@@ -189,7 +191,7 @@ def run_equivalence(row, build, jobs, timeout):
                       f"[gate]\n{eqy_script(copy, top, outputs)}\n\n"
                       "[strategy sat]\nuse sat\ndepth 5\n")
     try:
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=copy,
+        result = subprocess.run(["eqy", "-f", config.name], cwd=copy, env=env,
                                 capture_output=True, text=True, timeout=timeout, errors="replace")
         output = result.stdout + result.stderr
         (copy / "eqy.log").write_text(output)
@@ -204,7 +206,8 @@ def run_equivalence(row, build, jobs, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run every mutant in the table against its test.")
     parser.add_argument("--build", default="build/ci", help="output folder")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="processes at once when not run under a make jobserver")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
@@ -256,22 +259,43 @@ def main():
             continue
         queue.append(row)
 
-    # every mutant in its own copy, several at once
+    # every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
+    # objects built once for all of them
+    slots = Slots(args.jobs)
+    runtime = runtime_build(build / "mutants" / "runtime")
+
+    def run_row(row):
+        token = slots.acquire()
+        try:
+            if row["status"].startswith("equivalent"):
+                return run_equivalence(row, build, slots.env, args.timeout)
+            return run_mutant(row, build, slots.env, args.timeout, args.keep, tests[row["test"]],
+                              runtime.log.parent)
+        finally:
+            slots.release(token)
+
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_equivalence, row, build, 2, args.timeout)
-                   if row["status"].startswith("equivalent") else
-                   pool.submit(run_mutant, row, build, 2, args.timeout, args.keep,
-                               tests[row["test"]]) for row in queue]
-        for future in concurrent.futures.as_completed(futures):
-            row, outcome, detail = future.result()
-            outcomes[row["id"]] = outcome
-            if outcome in ("killed", "equivalent"):
-                passed += 1
-            else:
-                failed += 1
-            location = f"{row['file']}:{row['line']}"
-            print(f"{row['id']}  {outcome:10} {row['test']:18} {location} ({detail})", flush=True)
+    try:
+        if any(not row["status"].startswith("equivalent") for row in queue):
+            token = slots.acquire()
+            try:
+                runtime.run(slots.env)
+            finally:
+                slots.release(token)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(queue))) as pool:
+            futures = [pool.submit(run_row, row) for row in queue]
+            for future in concurrent.futures.as_completed(futures):
+                row, outcome, detail = future.result()
+                outcomes[row["id"]] = outcome
+                if outcome in ("killed", "equivalent"):
+                    passed += 1
+                else:
+                    failed += 1
+                location = f"{row['file']}:{row['line']}"
+                print(f"{row['id']}  {outcome:10} {row['test']:18} {location} ({detail})",
+                      flush=True)
+    finally:
+        slots.close()
 
     if args.record:
         for row in rows:
