@@ -195,6 +195,44 @@ define. Words are claimed in bag order as a circular region and freed in that
 order. A bag that closes early is marked done and freed when the older regions
 are.
 
+Hot-row cache
+-------------
+
+The cache is shared by both ports and has a pipeline of five stages:
+arbitration, tag read, compare, data read and output. Results return to the
+port exactly four cycles after the lookup is accepted, in lookup order, so a
+port raises a lookup only while it has room for four results in flight, and a
+hit's data read never waits. The arbitration stage takes at most one lookup a
+cycle from each port. When both want the same tag bank (line address bits
+[7:6]), the winner alternates on every conflict. A lookup is also held while a
+lookup of the same set is in the tag read stage (the set-conflict stall), and
+while a fill that a hit blocked in the previous cycle waits for its data bank,
+so that a stream of hits from one port cannot starve a fill.
+
+The compare stage checks the eight tags of the set against the line. A valid
+match is a hit and updates the tree pseudo-LRU bits. A miss with no matching
+line reserves a victim among the enabled ways that are not pending: the
+lowest-numbered invalid way first, otherwise the way the tree points to (seven
+bits a set, a set bit pointing at the upper half), steering away from a half
+with no eligible way. The reservation writes the new tag into the tag bank
+with a per-way bit mask and sets the pending bit in the same cycle. A miss
+that matches a pending line, or finds every way pending, reserves nothing.
+
+Each port has a two-entry fill queue, and the port holds R while it is full. A
+fill writes its way and bank unless a hit reads the same way and bank in that
+cycle, at most one fill writes a bank in a cycle and the two queues take
+turns. A fill with an error response or into a cancelled way writes no data,
+never waits and leaves the line invalid. An invalidate in the same cycle as a
+reservation marks the new reservation cancelled, and an invalidate in the
+same cycle as a fill leaves the line invalid.
+
+A way change stops reservations into the ways being turned off at once, waits
+for their pending fills, holds lookups until every bank pipeline is empty,
+clears the ways' valid bits and then removes them from the enabled set. Ways
+turned on take reservations from the second cycle after the mask write. Each
+way's four data banks sit behind one clock gate that is open only while the
+way is enabled or still draining.
+
 Output writer
 -------------
 
@@ -288,7 +326,7 @@ The Murphi models fixed three cache rules that the plan left open.
 Invalidate-all clears every valid bit and marks every pending way as
 cancelled, and a fill into a cancelled way leaves its line invalid, so no
 epoch travels with a fill. A lookup enters the tag read only when no lookup of
-the same set is in the tag pipeline. A way change stops reservations into the
+the same set is in the tag read stage. A way change stops reservations into the
 way at once, lets hits continue, and clears and powers down the way once it
 has no pending line and the bank pipeline is empty. In the window, the compare
 also checks the row in the select stage, and the allocation re-check compares

@@ -6,9 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mk_pkg.sv"
 // the abort request field is named after the register it comes from, and Verilator renames it in its C++ model
 lint_off -rule SYMRSVDWORD -file "*rtl/if/mk_abort_if.sv" -match "*queue*"
 
-// the way mask reaches no unit until the hot-row cache is built, which is a listed known issue
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mk_cache_control_if.sv" -match "*way_enable*"
-
 // units count beats and words against the burst and bag lengths, and the bound checkers compare the last flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mk_axi_read_if.sv" -match "*rlast*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mk_drain_if.sv" -match "*word_last*"
