@@ -32,6 +32,12 @@ rtl/fp/mk_fp_narrow.sv
 rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_round.sv
 rtl/fp/mk_fp_widen.sv
+rtl/cache/mk_row_cache_replace.sv
+rtl/cache/mk_row_cache_state.sv
+rtl/cache/mk_row_cache_fill_queue.sv
+rtl/cache/mk_row_cache_data.sv
+rtl/cache/mk_row_cache_ways.sv
+rtl/cache/mk_row_cache.sv
 rtl/port/mk_port.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_bags.sv
