@@ -47,6 +47,7 @@ rtl/port/mk_rob_tracker.sv
 rtl/port/mk_row_addr.sv
 rtl/port/mk_row_addr_header_queue.sv
 rtl/port/mk_row_addr_pipeline.sv
+rtl/port/mk_row_addr_window.sv
 rtl/port/mk_unpack.sv
 rtl/ctrl/mk_ctl_axi.sv
 rtl/ctrl/mk_index_streamer.sv

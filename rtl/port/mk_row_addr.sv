@@ -1,7 +1,7 @@
 module mk_row_addr
   import mk_pkg::*;
 #(
-    // the port number matters only to the coalescing window and log sources, not built yet
+    // both ports are built alike, so the port number is not used here
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned PORT_INDEX = 0
     /* verilator lint_on UNUSEDPARAM */
@@ -14,7 +14,6 @@ module mk_row_addr
     mk_row_if.requester row,
     mk_cache_control_if.port cache_control,
     mk_job_event_if.source events,
-    output logic coalesced,
     output logic busy
 );
 
@@ -33,14 +32,11 @@ module mk_row_addr
   typedef logic [ISSUE_INDEX_WIDTH-1:0] issue_index_t;
   typedef logic [QUEUED_WIDTH-1:0] queued_t;
 
-  // the coalescing window is not built yet, so neither the cache control nor the entry is used
+  // rows coalesce whether the cache is enabled or not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{cache_control.enable, cache_control.invalidate, row.entry, row.follower,
-      row.release_valid, row.release_entry};
+  logic unused_enable;
+  assign unused_enable = cache_control.enable;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign coalesced = 1'b0;
 
   // index buffer and bag table state
   record_pointer_t write_pointer;
@@ -433,6 +429,9 @@ module mk_row_addr
 
   // address pipeline
   logic pipeline_busy;
+  logic request_valid;
+  logic request_ready;
+  row_request_t request;
 
   mk_row_addr_pipeline u_pipeline (
       .clk(clk),
@@ -446,11 +445,27 @@ module mk_row_addr
       .credit(credit),
       .bank_data(bank_data),
       .jobs(jobs),
-      .row(row),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request(request),
       .busy(pipeline_busy)
   );
 
+  // coalescing window and allocation
+  logic window_busy;
+
+  mk_row_addr_window u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request(request),
+      .invalidate(cache_control.invalidate),
+      .row(row),
+      .busy(window_busy)
+  );
+
   assign busy = header_busy || head_valid || bag_write != bag_free || |issue_valid ||
-      pipeline_busy || open_held;
+      pipeline_busy || window_busy || open_held;
 
 endmodule

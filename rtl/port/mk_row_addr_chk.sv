@@ -2,7 +2,8 @@ module mk_row_addr_chk
   import mk_pkg::*;
 #(
     localparam int unsigned RECORD_POINTER_WIDTH = $clog2(INDEX_RECORDS) + 1,
-    localparam int unsigned BAG_POINTER_WIDTH = $clog2(BAG_QUEUE_DEPTH) + 1
+    localparam int unsigned BAG_POINTER_WIDTH = $clog2(BAG_QUEUE_DEPTH) + 1,
+    localparam int unsigned KEY_WIDTH = ADDR_WIDTH + ROW_BYTES_WIDTH + $bits(row_format_e)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,16 @@ module mk_row_addr_chk
     input logic row_valid,
     input logic row_ready,
     input row_request_t request,
+    input logic row_follower,
+    input logic release_valid,
+    input rob_entry_t release_entry,
+    input logic invalidate,
+    input logic [WINDOW_ENTRIES-1:0] window_valid,
+    input logic [KEY_WIDTH-1:0] window_key[WINDOW_ENTRIES],
+    input rob_entry_t window_leader[WINDOW_ENTRIES],
+    input logic [WINDOW_ENTRIES-1:0] select_match,
+    input logic select_ahead,
+    input logic allocate_match,
     input logic [JOB_SLOTS-1:0][1:0] bags_discarded,
     input logic [RECORD_POINTER_WIDTH-1:0] buffered,
     input logic [BAG_POINTER_WIDTH-1:0] bags_held,
@@ -78,18 +89,75 @@ module mk_row_addr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       open_valid |-> open_bag.words <= 5'(MAX_BAG_WORDS) && (open_bag.words == 0) == (open_bag.count == 0));
 
+  // a waiting row may lose its leader, and nothing else of it changes
+  row_request_t request_held;
+
+  always_comb begin
+    request_held = request;
+    request_held.leader_valid = 1'b0;
+  end
+
   row_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && !row_ready |=> row_valid && $stable(
-      request
+      request_held
   ));
+
+  leader_never_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && !row_ready && !request.leader_valid |=> !request.leader_valid);
 
   marker_ends_bag :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && request.marker |-> request.last_row && !request.zero);
 
-  no_leader :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> !request.leader_valid);
+  // coalescing window
+  logic [KEY_WIDTH-1:0] request_key;
+  logic leader_in_window;
+  logic leaders_unique;
+
+  assign request_key = {request.address, request.bytes, request.format};
+
+  always_comb begin
+    leader_in_window = 1'b0;
+    leaders_unique   = 1'b1;
+    for (int k = 0; k < WINDOW_ENTRIES; k++) begin
+      if (window_valid[k] && window_leader[k] == request.leader && window_key[k] == request_key) begin
+        leader_in_window = 1'b1;
+      end
+      for (int j = k + 1; j < WINDOW_ENTRIES; j++) begin
+        if (window_valid[k] && window_valid[j] && window_leader[k] == window_leader[j]) begin
+          leaders_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  follower_has_leader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_ready && row_follower |-> request.leader_valid && leader_in_window);
+
+  leader_stands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request.leader_valid |-> leader_in_window && !request.zero && !request.marker);
+
+  leader_not_released_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && row_valid && !row_ready && request.leader_valid &&
+      release_entry == request.leader |=> !request.leader_valid);
+
+  window_leaders_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) leaders_unique);
+
+  select_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (select_match & ~window_valid) == '0);
+
+  invalidate_drops_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) invalidate |-> !request.leader_valid);
+
+  invalidate_clears_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      invalidate |=> window_valid == '0 && select_match == '0 && !select_ahead && !allocate_match);
 
   // buffer bookkeeping
   buffer_bound :
@@ -148,6 +216,16 @@ bind mk_row_addr mk_row_addr_chk u_mk_row_addr_chk (
     .row_valid(row.valid),
     .row_ready(row.ready),
     .request(row.request),
+    .row_follower(row.follower),
+    .release_valid(row.release_valid),
+    .release_entry(row.release_entry),
+    .invalidate(cache_control.invalidate),
+    .window_valid(u_window.window_valid),
+    .window_key(u_window.window_key),
+    .window_leader(u_window.window_leader),
+    .select_match(u_window.select_match),
+    .select_ahead(u_window.select_ahead),
+    .allocate_match(u_window.allocate_match),
     .bags_discarded(events.bags_discarded),
     .buffered(buffered),
     .bags_held(bags_held),

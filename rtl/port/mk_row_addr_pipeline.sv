@@ -12,7 +12,9 @@ module mk_row_addr_pipeline
     output logic credit,
     input index_record_t bank_data[2],
     mk_job_if.unit jobs,
-    mk_row_if.requester row,
+    output logic request_valid,
+    input logic request_ready,
+    output row_request_t request,
     output logic busy
 );
 
@@ -73,17 +75,16 @@ module mk_row_addr_pipeline
     fetched.weight = record.weight;
   end
 
-  // row multiply, two partial products then their sum
-  localparam int unsigned STAGES = 5;
+  // row multiply, two partial products, their sum, then the base
+  localparam int unsigned STAGES = 3;
   localparam int unsigned SUM_STAGE = 1;
-  localparam int unsigned ADDRESS_STAGES = 3;
 
   logic [STAGES-1:0] stage_valid;
   row_control_t stage[STAGES];
   logic [PRODUCT_WIDTH-1:0] product_low;
   logic [HALF_WIDTH-1:0] product_high;
   logic [ROW_COUNT_WIDTH-1:0] product;
-  address_t stage_address[ADDRESS_STAGES];
+  address_t stage_address;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
@@ -100,13 +101,10 @@ module mk_row_addr_pipeline
       product_high + HALF_WIDTH'(product_low[PRODUCT_WIDTH-1:HALF_WIDTH]),
       product_low[HALF_WIDTH-1:0]
     };
-    stage_address[0] <= jobs.job[stage[SUM_STAGE].slot].table_desc.base + address_t'(product);
-
-    // window compare stages, a pass-through until coalescing is added
-    for (int i = 1; i < ADDRESS_STAGES; i++) stage_address[i] <= stage_address[i-1];
+    stage_address <= jobs.job[stage[SUM_STAGE].slot].table_desc.base + address_t'(product);
   end
 
-  // request queue, sized so that every issued row has a place
+  // request queue, sized so that every issued row has a place until the window takes it
   logic last_valid;
   row_control_t last_control;
   address_t last_address;
@@ -120,11 +118,11 @@ module mk_row_addr_pipeline
   logic [REQUEST_INDEX_WIDTH-1:0] queue_read;
   logic [CREDIT_WIDTH-1:0] queue_count;
   logic [CREDIT_WIDTH-1:0] credits_used;
-  logic row_fire;
+  logic pop;
 
   assign last_valid = stage_valid[STAGES-1];
   assign last_control = stage[STAGES-1];
-  assign last_address = stage_address[ADDRESS_STAGES-1];
+  assign last_address = stage_address;
   assign last_dim = jobs.job[last_control.slot].table_desc.dim;
   assign last_format = jobs.job[last_control.slot].table_desc.format;
   assign last_cacheable = jobs.job[last_control.slot].table_desc.cacheable;
@@ -148,9 +146,9 @@ module mk_row_addr_pipeline
     request_in.leader = '0;
   end
 
-  assign row_fire = row.valid && row.ready;
-  assign row.valid = queue_count != '0;
-  assign row.request = request_queue[queue_read];
+  assign pop = request_valid && request_ready;
+  assign request_valid = queue_count != '0;
+  assign request = request_queue[queue_read];
   assign credit = credits_used != CREDIT_WIDTH'(REQUEST_ENTRIES);
 
   always_ff @(posedge clk) begin
@@ -161,9 +159,9 @@ module mk_row_addr_pipeline
       credits_used <= '0;
     end else begin
       queue_write  <= queue_write + REQUEST_INDEX_WIDTH'(last_valid);
-      queue_read   <= queue_read + REQUEST_INDEX_WIDTH'(row_fire);
-      queue_count  <= queue_count + CREDIT_WIDTH'(last_valid) - CREDIT_WIDTH'(row_fire);
-      credits_used <= credits_used + CREDIT_WIDTH'(issue_valid) - CREDIT_WIDTH'(row_fire);
+      queue_read   <= queue_read + REQUEST_INDEX_WIDTH'(pop);
+      queue_count  <= queue_count + CREDIT_WIDTH'(last_valid) - CREDIT_WIDTH'(pop);
+      credits_used <= credits_used + CREDIT_WIDTH'(issue_valid) - CREDIT_WIDTH'(pop);
     end
   end
 

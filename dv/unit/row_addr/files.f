@@ -9,5 +9,6 @@ rtl/lib/mk_ram_1r1w.sv
 rtl/lib/mk_ram_1r1w_chk.sv
 rtl/port/mk_row_addr_header_queue.sv
 rtl/port/mk_row_addr_pipeline.sv
+rtl/port/mk_row_addr_window.sv
 rtl/port/mk_row_addr.sv
 rtl/port/mk_row_addr_chk.sv

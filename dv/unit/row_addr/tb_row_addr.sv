@@ -4,7 +4,8 @@ module tb_row_addr;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int PHASE_CYCLES = 400_000;
   localparam int RESET_CYCLES = 4;
-  localparam int CREDITS = 8;
+  // eight rows from issue to the request queue, then the compare, select and allocation stages
+  localparam int ROWS_IN_FLIGHT = 11;
 
   logic   clk;
   logic   rst_n;
@@ -27,8 +28,8 @@ module tb_row_addr;
   mk_row_if row ();
   mk_cache_control_if cache_control ();
   mk_job_event_if events ();
-  logic coalesced;
   logic busy;
+  logic invalidate_drive;
 
   mk_row_addr #(
       .PORT_INDEX(0)
@@ -41,16 +42,14 @@ module tb_row_addr;
       .row(row),
       .cache_control(cache_control),
       .events(events),
-      .coalesced(coalesced),
       .busy(busy)
   );
 
   assign cache_control.enable = 1'b0;
   assign cache_control.way_enable = '1;
-  assign cache_control.invalidate = 1'b0;
+  assign cache_control.invalidate = invalidate_drive;
   assign jobs.start_valid = 1'b0;
   assign jobs.start_slot = '0;
-  assign row.entry = '0;
 
   // random numbers
   longint unsigned rng;
@@ -126,6 +125,7 @@ module tb_row_addr;
   int close_delay;
   bit open_block;
   bit check_queued;
+  int row_range;
 
   // presentation registers of the streamer model
   bit header_presenting;
@@ -145,7 +145,218 @@ module tb_row_addr;
 
   assign open.ready = open_allow && open.valid && free_words >= int'(open.bag.words);
   assign open.base  = acc_word_t'(ring_head);
-  assign row.ready  = row_allow;
+
+  // reorder-buffer stub, allocating, releasing, consuming and freeing in order, with a leader's
+  // entry freed only after its youngest follower is consumed
+  localparam int STUB_RING = 256;
+
+  typedef logic [ADDR_WIDTH+ROW_BYTES_WIDTH+2:0] row_key_t;
+
+  int stub_depth;
+  int release_percent;
+  int consume_percent;
+  int invalidate_percent;
+  longint stub_alloc;
+  longint stub_release;
+  longint stub_consume;
+  longint stub_free;
+  row_key_t stub_key[STUB_RING];
+  bit stub_keyed[STUB_RING];
+  bit stub_follower[STUB_RING];
+  longint stub_youngest[STUB_RING];
+  longint stub_cycle[STUB_RING];
+  longint entry_position[STUB_RING];
+
+  bit stub_room;
+  bit follower_allowed;
+  bit release_drive;
+  rob_entry_t release_entry_drive;
+  rob_entry_t entry_drive;
+
+  assign row.ready = row_allow && stub_room;
+  assign row.entry = entry_drive;
+  assign row.follower = follower_allowed && row.request.leader_valid;
+  assign row.release_valid = release_drive;
+  assign row.release_entry = release_entry_drive;
+
+  // edge events, applied to the stub on the falling edge so that its outputs never race the port
+  bit accept_seen;
+  row_request_t accept_request;
+  bit accept_follower;
+  longint accept_cycle;
+  bit release_seen;
+  longint last_invalidate;
+
+  // coalescing figures, per phase and in total
+  row_key_t phase_keys[row_key_t];
+  int phase_keyed;
+  int phase_followers;
+  int followers_total;
+  int followers_close;
+  int refused_same_cycle;
+  int dropped_waiting;
+  int matched_same_cycle;
+  int matched_ahead;
+  int invalidate_hits[3];
+
+  function automatic row_key_t key_of(row_request_t request);
+    return {request.address, request.bytes, request.format};
+  endfunction
+
+  function automatic int ring(longint position);
+    return int'(position % longint'(STUB_RING));
+  endfunction
+
+  function automatic bit leader_standing(rob_entry_t leader);
+    longint position;
+    position = entry_position[leader];
+    if (position < stub_release || position >= stub_alloc) return 1'b0;
+    if (release_drive && release_entry_drive == leader) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic stub_allocate();
+    int index;
+    index = ring(stub_alloc);
+    stub_key[index] = key_of(accept_request);
+    stub_keyed[index] = !accept_request.zero && !accept_request.marker;
+    stub_follower[index] = accept_follower;
+    stub_youngest[index] = -1;
+    stub_cycle[index] = accept_cycle;
+    if (accept_follower) stub_youngest[ring(entry_position[accept_request.leader])] = stub_alloc;
+    entry_position[int'(stub_alloc%longint'(stub_depth))] = stub_alloc;
+    stub_alloc++;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stub_alloc = 0;
+      stub_release = 0;
+      stub_consume = 0;
+      stub_free = 0;
+      foreach (entry_position[i]) entry_position[i] = -1;
+      accept_seen = 1'b0;
+      release_seen = 1'b0;
+      release_drive = 1'b0;
+      invalidate_drive = 1'b0;
+      follower_allowed = 1'b0;
+      stub_room = 1'b0;
+      entry_drive = '0;
+    end else begin
+      if (accept_seen) stub_allocate();
+      if (release_seen) stub_release++;
+      accept_seen  = 1'b0;
+      release_seen = 1'b0;
+      if (stub_consume < stub_release && chance(consume_percent)) stub_consume++;
+      if (stub_free < stub_consume && (stub_youngest[ring(
+              stub_free
+          )] < 0 || stub_youngest[ring(
+              stub_free
+          )] < stub_consume)) begin
+        stub_free++;
+      end
+      release_drive = stub_release < stub_alloc && chance(release_percent);
+      release_entry_drive = rob_entry_t'(stub_release % longint'(stub_depth));
+      invalidate_drive = chance(invalidate_percent);
+      stub_room = stub_alloc - stub_free < longint'(stub_depth);
+      entry_drive = rob_entry_t'(stub_alloc % longint'(stub_depth));
+      follower_allowed = leader_standing(row.request.leader);
+    end
+  end
+
+  // the window offers only a leader that is allocated, not released, holds the same row and was
+  // allocated after the last invalidate
+  task automatic check_offer(row_request_t request);
+    longint position;
+    int index;
+    if (!request.leader_valid) return;
+    if (request.zero || request.marker) $fatal(1, "zero or marker row offered a leader");
+    position = entry_position[request.leader];
+    if (position < stub_release || position >= stub_alloc) begin
+      $fatal(1, "leader entry %0d offered after its release", request.leader);
+    end
+    index = ring(position);
+    if (!stub_keyed[index] || stub_follower[index]) begin
+      $fatal(1, "entry %0d offered as a leader but is not one", request.leader);
+    end
+    if (stub_key[index] != key_of(request)) begin
+      $fatal(1, "leader entry %0d holds another row", request.leader);
+    end
+    if (last_invalidate >= stub_cycle[index]) begin
+      $fatal(1, "leader entry %0d offered across an invalidate", request.leader);
+    end
+  endtask
+
+  task automatic note_accept(row_request_t request, bit follower);
+    accept_seen = 1'b1;
+    accept_request = request;
+    accept_follower = follower;
+    accept_cycle = cycle;
+    if (request.leader_valid && !follower) begin
+      if (!(row.release_valid && row.release_entry == request.leader)) begin
+        $fatal(1, "follower refused with its leader standing");
+      end
+      refused_same_cycle++;
+    end
+    if (follower) begin
+      phase_followers++;
+      followers_total++;
+      if (cycle - stub_cycle[ring(entry_position[request.leader])] <= 2) followers_close++;
+    end
+    if (!request.zero && !request.marker) begin
+      phase_keyed++;
+      phase_keys[key_of(request)] = key_of(request);
+    end
+  endtask
+
+  // window stages reached by an invalidate, a release or a same-cycle match
+  task automatic note_window();
+    if (cache_control.invalidate) begin
+      if (u_dut.u_window.compare_keyed && (|u_dut.u_window.stored_match ||
+                                           u_dut.u_window.same_as_select ||
+                                           u_dut.u_window.same_as_allocate)) begin
+        invalidate_hits[0]++;
+      end
+      if (u_dut.u_window.select_valid && (|u_dut.u_window.select_match ||
+                                          u_dut.u_window.select_ahead)) begin
+        invalidate_hits[1]++;
+      end
+      if (u_dut.u_window.allocate_valid && u_dut.u_window.allocate_match) invalidate_hits[2]++;
+    end
+    if (row.valid && !row.ready && row.request.leader_valid && row.release_valid &&
+        row.release_entry == row.request.leader) begin
+      dropped_waiting++;
+    end
+    if (u_dut.u_window.compare_advance && u_dut.u_window.compare_live &&
+        u_dut.u_window.same_as_allocate && u_dut.u_window.insert) begin
+      matched_same_cycle++;
+    end
+    if (u_dut.u_window.allocate_advance && u_dut.u_window.select_valid &&
+        u_dut.u_window.use_ahead) begin
+      matched_ahead++;
+    end
+  endtask
+
+  task automatic set_stub(int depth, int release_chance, int consume_chance, int invalidate_chance);
+    stub_depth = depth;
+    release_percent = release_chance;
+    consume_percent = consume_chance;
+    invalidate_percent = invalidate_chance;
+  endtask
+
+  // every entry released and freed, which also empties the window
+  task automatic drain_stub();
+    int saved_release = release_percent;
+    int saved_consume = consume_percent;
+    int saved_invalidate = invalidate_percent;
+    release_percent = 100;
+    consume_percent = 100;
+    invalidate_percent = 0;
+    while (rst_n && stub_free != stub_alloc) @(negedge clk);
+    release_percent = saved_release;
+    consume_percent = saved_consume;
+    invalidate_percent = saved_invalidate;
+  endtask
 
   // counters
   int expected_discards[JOB_SLOTS];
@@ -217,7 +428,7 @@ module tb_row_addr;
       };
       for (int r = 0; r < count; r++) begin
         index_record_t record;
-        record.row = chance(50) ?
+        record.row = row_range != 0 ? ROW_COUNT_WIDTH'(pick(0, row_range - 1)) : chance(50) ?
             ROW_COUNT_WIDTH'(pick(0, 1000)) : {next_random(), next_random()} & 48'h0000_FFFF_FFFF;
         record.weight = chance(50) ? 32'h3F80_0000 : next_random();
         record.out_of_range = chance(range_percent);
@@ -309,7 +520,7 @@ module tb_row_addr;
         int outstanding;
         outstanding = records_accepted - rows_accepted;
         if (int'(bags.queued_rows) > outstanding ||
-            int'(bags.queued_rows) < outstanding - CREDITS) begin
+            int'(bags.queued_rows) < outstanding - ROWS_IN_FLIGHT) begin
           $fatal(1, "queued_rows %0d with %0d records outstanding", bags.queued_rows, outstanding);
         end
       end
@@ -345,7 +556,14 @@ module tb_row_addr;
         void'(region_free_cycle.pop_front());
       end
 
-      if (row.valid && row.ready) check_row(row.request);
+      if (cache_control.invalidate) last_invalidate = cycle;
+      note_window();
+      if (row.valid) check_offer(row.request);
+      if (row.valid && row.ready) begin
+        check_row(row.request);
+        note_accept(row.request, row.follower);
+      end
+      if (row.release_valid) release_seen = 1'b1;
 
       for (int s = 0; s < JOB_SLOTS; s++) observed_discards[s] += int'(events.bags_discarded[s]);
     end
@@ -442,7 +660,6 @@ module tb_row_addr;
     if (!bag_info[id].opened || bag_info[id].complete) $fatal(1, "row for a closed bag");
     if (int'(request.slot) != bag_info[id].slot) $fatal(1, "row slot %0d", request.slot);
     if (request.first_row != (position == 0)) $fatal(1, "first_row wrong at row %0d", position);
-    if (request.leader_valid) $fatal(1, "leader_valid set");
     if (request.marker) begin
       if (!request.last_row) $fatal(1, "marker without last_row");
       if (!slot_aborted[bag_info[id].slot] &&
@@ -468,7 +685,7 @@ module tb_row_addr;
     // sees the abort one cycle after this model
     if (slot_aborted[bag_info[id].slot]) begin
       rows_after_abort[bag_info[id].slot]++;
-      if (rows_after_abort[bag_info[id].slot] > CREDITS + 1) begin
+      if (rows_after_abort[bag_info[id].slot] > ROWS_IN_FLIGHT + 1) begin
         $fatal(1, "%0d rows issued after the abort", rows_after_abort[bag_info[id].slot]);
       end
     end
@@ -498,7 +715,13 @@ module tb_row_addr;
   endtask
 
   task automatic clear_models();
+    drain_stub();
     @(negedge clk);
+    set_stub(256, 100, 100, 0);
+    row_range = 0;
+    phase_keys.delete();
+    phase_keyed = 0;
+    phase_followers = 0;
     bag_info.delete();
     record_store.delete();
     header_queue.delete();
@@ -674,7 +897,9 @@ module tb_row_addr;
 
   // several jobs with random sizes and backpressure on every side
   task automatic phase_random(string name, int aborts, int big);
+    int depths[4] = '{4, 8, 32, 256};
     clear_models();
+    set_stub(depths[pick(0, 3)], pick(10, 100), pick(10, 100), chance(50) ? 2 : 0);
     set_knobs(pick(20, 100), pick(20, 100), pick(0, 100), pick(10, 100), pick(10, 100), pick(0, 60
               ));
     for (int s = 0; s < JOB_SLOTS; s++) begin
@@ -689,6 +914,102 @@ module tb_row_addr;
       if (slot_live[s]) abort_cycle[s] = cycle + pick(0, big != 0 ? 8000 : 3000);
     end
     check_queued = aborts == 0;
+    finish_phase(name);
+  endtask
+
+  // A table row repeated while no leader is released: every repeat must follow as long as at most
+  // 64 rows are distinct. Rows repeated in order over 65 rows always find their leader evicted, and
+  // a row repeated right after itself always follows.
+  typedef enum {
+    DRAWN,
+    CYCLED,
+    PAIRED
+  } repeat_order_e;
+
+  task automatic phase_repeat(string name, int distinct, int rows, int row_chance,
+                              int record_chance, repeat_order_e order);
+    table_desc_t table_desc;
+    int expected;
+    clear_models();
+    set_stub(256, 0, 0, 0);
+    set_knobs(100, record_chance, record_chance == 100 ? 100 : 0, 100, row_chance, 4);
+    table_desc.format = row_format_e'(pick(0, 4));
+    table_desc.dim = dim_t'(pick(8, 300));
+    table_desc.pitch =
+        PITCH_WIDTH'(4 * ((spec_row_bytes(int'(table_desc.dim), int'(table_desc.format)) + 3) / 4));
+    table_desc.base = {next_random(), next_random()} & 48'hFFFF_FFFF_FFFC;
+    table_desc.rows = '1;
+    table_desc.cacheable = chance(50);
+    slot_table[0] = table_desc;
+    slot_live[0] = 1'b1;
+    begin
+      int placed = 0;
+      while (placed < rows) begin
+        bag_t bag;
+        int   count;
+        count = order != DRAWN ? rows : pick(1, 40);
+        if (count > rows - placed) count = rows - placed;
+        bag = '{
+            slot: 0,
+            number: bag_info.size(),
+            count: count,
+            output_address: 64'(bag_info.size() * 4096),
+            first_record: record_store.size(),
+            sent: 0,
+            terminated: 0,
+            header_taken: 0,
+            dropped: 0,
+            opened: 0,
+            base: 0,
+            rows_seen: 0,
+            complete: 0
+        };
+        for (int r = 0; r < count; r++) begin
+          index_record_t record;
+          case (order)
+            CYCLED:  record.row = ROW_COUNT_WIDTH'((placed + r) % distinct);
+            PAIRED:  record.row = ROW_COUNT_WIDTH'((placed + r) / 2);
+            default: record.row = ROW_COUNT_WIDTH'(pick(0, distinct - 1));
+          endcase
+          record.weight = 32'h3F80_0000;
+          record.out_of_range = order != CYCLED && chance(10);
+          record.last = r == count - 1;
+          record.terminate = 1'b0;
+          record_store.push_back(record);
+          record_queue.push_back('{bag: bag_info.size(), index: r});
+        end
+        header_queue.push_back(bag_info.size());
+        bag_info.push_back(bag);
+        placed += count;
+      end
+    end
+    publish_jobs();
+    if (u_dut.u_window.window_valid != '0) $fatal(1, "%s: window not empty at the start", name);
+    check_queued = 1'b1;
+    finish_phase(name);
+    expected = distinct <= WINDOW_ENTRIES || order == PAIRED ? phase_keyed - phase_keys.num() : 0;
+    if (phase_followers != expected) begin
+      $fatal(1, "%s: %0d followers among %0d rows of %0d distinct, expected %0d", name,
+             phase_followers, phase_keyed, phase_keys.num(), expected);
+    end
+  endtask
+
+  // repeated rows against a small reorder buffer that releases, with invalidates
+  task automatic phase_coalesce(string name);
+    int depths[3] = '{4, 8, 16};
+    clear_models();
+    set_knobs(pick(50, 100), pick(50, 100), pick(0, 100), pick(50, 100), pick(20, 100), pick(0, 20
+              ));
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (s == 0 || chance(50)) begin
+        row_range = pick(1, 4);
+        add_job(s, pick(4, 20), 1, pick(4, 40), 0, 5, 5, 1'b1);
+      end
+    end
+    shuffle_jobs();
+    publish_jobs();
+    set_stub(depths[pick(0, 2)], pick(20, 90), pick(20, 100), pick(2, 10));
+    check_queued = 1'b1;
     finish_phase(name);
   endtask
 
@@ -772,6 +1093,8 @@ module tb_row_addr;
     launch_in_reset = 1'b0;
     rst_n = 1'b0;
     for (int s = 0; s < JOB_SLOTS; s++) abort_cycle[s] = -1;
+    last_invalidate = -1;
+    set_stub(256, 100, 100, 0);
     reset_pulse(RESET_CYCLES);
     publish_jobs();
     rst_n = 1'b1;
@@ -785,13 +1108,44 @@ module tb_row_addr;
     phase_held_claim(1'b0);
     phase_held_claim(1'b1);
     phase_reset();
+    phase_repeat("repeat one row", 1, 100, 100, 100, DRAWN);
+    phase_repeat("repeat one row with stalls", 1, 100, 30, 100, DRAWN);
+    phase_repeat("repeat one row with gaps and stalls", 1, 200, 50, 20, DRAWN);
+    phase_repeat("repeat few rows", 3, 200, 100, 100, DRAWN);
+    phase_repeat("repeat few rows with stalls", 5, 200, 40, 100, DRAWN);
+    phase_repeat("repeat few rows with gaps and stalls", 2, 200, 40, 25, DRAWN);
+    phase_repeat("repeat 64 rows", 64, 200, 100, 100, DRAWN);
+    phase_repeat("64 rows in order", 64, 192, 70, 100, CYCLED);
+    phase_repeat("65 rows in order", 65, 195, 100, 100, CYCLED);
+    phase_repeat("rows in pairs", 0, 200, 100, 100, PAIRED);
+    phase_repeat("rows in pairs with stalls", 0, 200, 50, 100, PAIRED);
+    phase_repeat("rows in pairs with gaps and stalls", 0, 200, 50, 20, PAIRED);
+    for (int i = 0; i < 8; i++) phase_coalesce($sformatf("coalesce %0d", i));
     for (int i = 0; i < 3; i++) phase_random($sformatf("final %0d", i), 0, 0);
+
+    // every window stage must have met an invalidate, a release and a same-cycle match
+    if (invalidate_hits[0] == 0 || invalidate_hits[1] == 0 || invalidate_hits[2] == 0 ||
+        dropped_waiting == 0 || refused_same_cycle == 0 || matched_same_cycle == 0 ||
+        matched_ahead == 0 || followers_close == 0) begin
+      $fatal(
+          1,
+          "window cases not reached: invalidate %0d %0d %0d, dropped %0d, refused %0d, %0d %0d %0d",
+          invalidate_hits[0], invalidate_hits[1], invalidate_hits[2], dropped_waiting,
+          refused_same_cycle, matched_same_cycle, matched_ahead, followers_close);
+    end
 
     $display("rows %0d, claims %0d, markers %0d after abort and %0d after terminate", rows_total,
              opens_total, abort_markers, terminate_markers);
     $display("rows not read after abort %0d, bags discarded before opening %0d", zero_conversions,
              discards_total);
     $display("claims held through an abort %0d", claims_after_abort);
+    $display(
+        "followers %0d, %0d within two cycles of their leader, %0d in the leader's cycle, %0d behind it",
+        followers_total, followers_close, matched_same_cycle, matched_ahead);
+    $display("matches dropped by a release %0d waiting and %0d in the allocation cycle",
+             dropped_waiting, refused_same_cycle);
+    $display("invalidates on a match in compare %0d, select %0d, allocation %0d",
+             invalidate_hits[0], invalidate_hits[1], invalidate_hits[2]);
     $display("PASS");
     $finish;
   end
