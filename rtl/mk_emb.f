@@ -42,6 +42,7 @@ rtl/port/mk_port.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_bags.sv
 rtl/port/mk_reduce_group.sv
+rtl/port/mk_rob_lookup.sv
 rtl/port/mk_rob.sv
 rtl/port/mk_rob_tracker.sv
 rtl/port/mk_row_addr.sv

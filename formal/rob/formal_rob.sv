@@ -28,6 +28,7 @@ module formal_rob (
   mk_job_event_if events ();
   mk_log_if log ();
   mk_counter_if counters ();
+  mk_cache_if cache ();
   logic busy;
 
   assign row.valid = row_valid;
@@ -43,6 +44,16 @@ module formal_rob (
   assign jobs.aborted = aborted;
   assign jobs.start_valid = 1'b0;
   assign jobs.start_slot = '0;
+
+  // no cache lookups, so the tag bookkeeping is proved for rows read from memory
+  assign cache.lookup_ready = 1'b0;
+  assign cache.result_valid = 1'b0;
+  assign cache.result_hit = 1'b0;
+  assign cache.result_reserved = 1'b0;
+  assign cache.result_way = '0;
+  assign cache.result_context = '0;
+  assign cache.result_data = '0;
+  assign cache.fill_ready = 1'b1;
 
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_job
     always_comb begin
@@ -66,6 +77,8 @@ module formal_rob (
       .events(events),
       .log(log),
       .counters(counters),
+      .cache(cache),
+      .cache_enable(1'b0),
       .busy(busy)
   );
 
@@ -192,7 +205,6 @@ module formal_rob (
   logic [3:0] queue_valid;
   entry_t queue_entry[4];
   logic [7:0] queue_beats[4];
-  logic [1:0] queue_parts[4];
   logic [IDS*READS_PER_ID-1:0] burst_valid;
   entry_t burst_entry[IDS*READS_PER_ID];
   logic [7:0] burst_beats[IDS*READS_PER_ID];
@@ -201,7 +213,6 @@ module formal_rob (
   logic [6:0] fifo_length[IDS*READS_PER_ID];
   logic [6:0] head_first_length;
   logic [7:0] tracker_beats[ENTRIES];
-  logic [1:0] tracker_parts[ENTRIES];
   logic tracker_bad;
 
   always_comb begin
@@ -222,11 +233,18 @@ module formal_rob (
       if (position == 0) head_first_length = first_length;
       if (position == 0 && u_rob.u_tracker.part) begin
         queue_beats[position] = 8'(u_rob.u_tracker.queue[index].beats - first_length);
-        queue_parts[position] = 2'b10;
         if (queue_valid[position] && !split) tracker_bad = 1'b1;
       end else begin
         queue_beats[position] = 8'(u_rob.u_tracker.queue[index].beats);
-        queue_parts[position] = {split, 1'b1};
+      end
+      for (int beat = 0; beat < BEAT_SLOTS; beat++) begin
+        logic [3:0] slot;
+        slot = u_rob.u_tracker.queue[index].slot + 4'(beat);
+        if (queue_valid[position] && 7'(beat) < u_rob.u_tracker.queue[index].beats &&
+            !(position == 0 && u_rob.u_tracker.part && 7'(beat) < first_length) &&
+            u_rob.u_mk_rob_chk.slot_written[slot]) begin
+          tracker_bad = 1'b1;
+        end
       end
       if (queue_valid[position] &&
           (u_rob.u_tracker.queue[index].slot != region_base[queue_entry[position]] ||
@@ -248,7 +266,7 @@ module formal_rob (
         entry_t entry;
         index = u_rob.u_tracker.fifo_read[id] + 1'(position);
         entry = u_rob.u_tracker.burst_table[{1'(id), index}].entry;
-        part = u_rob.u_tracker.burst_table[{1'(id), index}].part;
+        part = u_rob.u_tracker.burst_table[{1'(id), index}].slot != region_base[entry];
         length = 7'(u_rob.u_tracker.burst_table[{1'(id), index}].last) + 7'd1;
         received = position == 0 ? 7'(u_rob.u_tracker.received[id]) : '0;
         offset = u_rob.u_tracker.burst_table[{1'(id), index}].slot - region_base[entry];
@@ -258,6 +276,14 @@ module formal_rob (
         burst_part[id*READS_PER_ID+position] = part;
         fifo_offset[id*READS_PER_ID+position] = offset;
         fifo_length[id*READS_PER_ID+position] = length;
+        for (int beat = 0; beat < BEAT_SLOTS; beat++) begin
+          logic [3:0] slot;
+          slot = u_rob.u_tracker.burst_table[{1'(id), index}].slot + 4'(beat);
+          if (burst_valid[id*READS_PER_ID+position] && 7'(beat) >= received &&
+              7'(beat) < length && u_rob.u_mk_rob_chk.slot_written[slot]) begin
+            tracker_bad = 1'b1;
+          end
+        end
         if (burst_valid[id*READS_PER_ID+position] &&
             (received >= length || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) ||
              7'(offset) + length > u_rob.entry_beats[entry] || (!part && offset != '0) ||
@@ -312,17 +338,14 @@ module formal_rob (
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       tracker_beats[e] = '0;
-      tracker_parts[e] = '0;
       for (int position = 0; position < 4; position++) begin
         if (queue_valid[position] && queue_entry[position] == 3'(e)) begin
           tracker_beats[e] = tracker_beats[e] + queue_beats[position];
-          tracker_parts[e] = tracker_parts[e] | queue_parts[position];
         end
       end
       for (int burst = 0; burst < IDS * READS_PER_ID; burst++) begin
         if (burst_valid[burst] && burst_entry[burst] == 3'(e)) begin
           tracker_beats[e] = tracker_beats[e] + burst_beats[burst];
-          tracker_parts[e] = tracker_parts[e] | (burst_part[burst] ? 2'b10 : 2'b01);
         end
       end
     end
@@ -337,6 +360,7 @@ module formal_rob (
   logic bounds_bad;
   logic orders_bad;
   logic slots_bad;
+  logic written_bad;
   logic pipeline_bad;
   logic ids_bad;
   logic [1:0] lasts;
@@ -355,12 +379,12 @@ module formal_rob (
       if (3'(u_rob.u_mk_rob_chk.entry_state[e]) != entry_state_expected[e]) states_bad = 1'b1;
       if (entry_state_expected[e] == 3'(ENTRY_ALLOCATED)) begin
         if (8'(u_rob.u_mk_rob_chk.remaining[e]) != tracker_beats[e] ||
-            u_rob.pending[e] != tracker_parts[e] ||
+            u_rob.remaining[e] != u_rob.u_mk_rob_chk.remaining[e] ||
             u_rob.u_mk_rob_chk.remaining[e] > u_rob.entry_beats[e]) begin
           counts_bad = 1'b1;
         end
       end else begin
-        if (tracker_beats[e] != '0 || tracker_parts[e] != '0 || u_rob.pending[e] != '0) begin
+        if (tracker_beats[e] != '0 || u_rob.remaining[e] != '0) begin
           counts_bad = 1'b1;
         end
         if (entry_state_expected[e] != 3'(ENTRY_FREE) && u_rob.u_mk_rob_chk.remaining[e] != '0) begin
@@ -372,9 +396,12 @@ module formal_rob (
     if (mid_row && u_rob.release_index >= u_rob.entry_beats[release_pointer[2:0]])
       entries_bad = 1'b1;
     if (beats_free > 5'(BEAT_SLOTS)) bounds_bad = 1'b1;
-    if (u_rob.release_slot != (release_pointer == alloc_pointer ? beat_alloc :
-        region_base[release_pointer[2:0]])) begin
-      head_bad = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live[e] && (u_rob.entry_base[e] != region_base[e] || u_rob.is_follower[e] ||
+          u_rob.has_follower[e])) begin
+        head_bad = 1'b1;
+      end
+      if (live[e] && u_rob.u_mk_rob_chk.follows[e]) head_bad = 1'b1;
     end
 
     // live regions follow each other from the free space up to beat_alloc
@@ -405,7 +432,19 @@ module formal_rob (
       end
     end
 
-    slots_bad = 1'b0;
+    slots_bad   = 1'b0;
+    written_bad = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic [4:0] unwritten;
+      unwritten = '0;
+      for (int s = 0; s < BEAT_SLOTS; s++) begin
+        if (u_rob.u_mk_rob_chk.slot_owned[s] && u_rob.u_mk_rob_chk.slot_owner[s] == 3'(e) &&
+            !u_rob.u_mk_rob_chk.slot_written[s]) begin
+          unwritten = unwritten + 5'd1;
+        end
+      end
+      if (live[e] && 8'(unwritten) != 8'(u_rob.u_mk_rob_chk.remaining[e])) written_bad = 1'b1;
+    end
     for (int s = 0; s < BEAT_SLOTS; s++) begin
       logic [3:0] owner_offset;
       logic [3:0] free_offset;
@@ -449,8 +488,33 @@ module formal_rob (
         ids_bad = 1'b1;
       end
     end
-    if (u_rob.u_tracker.r_valid && u_rob.u_tracker.r_id > 4'(IDS - 1)) ids_bad = 1'b1;
+    if (u_rob.u_tracker.r_count > 2'd2 ||
+        (u_rob.u_tracker.r_write ^ u_rob.u_tracker.r_read) != u_rob.u_tracker.r_count[0] ||
+        u_rob.u_tracker.r_count != u_rob.u_tracker.u_mk_rob_tracker_chk.last_count ||
+        u_rob.u_tracker.r_read != u_rob.u_tracker.u_mk_rob_tracker_chk.last_read ||
+        u_rob.u_tracker.r_write != u_rob.u_tracker.u_mk_rob_tracker_chk.last_write) begin
+      ids_bad = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (2'(k) < u_rob.u_tracker.r_count &&
+          u_rob.u_tracker.r_id[u_rob.u_tracker.r_read ^ 1'(k)] > 4'(IDS - 1)) begin
+        ids_bad = 1'b1;
+      end
+    end
     if (u_rob.u_tracker.part && !u_rob.u_tracker.split) ids_bad = 1'b1;
+
+    // with no cache answer, the lookup side stays idle and nothing is reserved
+    if (u_rob.u_lookup.row_write != u_rob.u_lookup.row_result ||
+        u_rob.u_lookup.row_issue != u_rob.u_lookup.row_result ||
+        u_rob.u_lookup.result_write != u_rob.u_lookup.result_read ||
+        u_rob.u_lookup.in_flight != '0 || u_rob.u_lookup.lookup_valid || u_rob.u_lookup.run_open ||
+        u_rob.u_tracker.reserved != '0 || u_rob.u_tracker.fill_pending ||
+        u_rob.u_tracker.fill_count != '0 || u_rob.u_tracker.u_mk_rob_tracker_chk.fill_expected) begin
+      ids_bad = 1'b1;
+    end
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      if (u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s]) ids_bad = 1'b1;
+    end
     for (int position = 0; position < 4; position++) begin
       logic [1:0] index;
       index = u_rob.u_tracker.queue_read + 2'(position);
@@ -462,24 +526,70 @@ module formal_rob (
     end
     for (int id = 0; id < IDS; id++) begin
       logic ar_pending;
-      logic beat_here;
-      logic last_here;
+      logic [1:0] beats_here;
+      logic [1:0] lasts_here;
+      logic [7:0] after_last;
+      logic [7:0] placed_expected;
       ar_pending = u_rob.u_tracker.ar_valid && axi.arid == 4'(id);
-      beat_here  = u_rob.u_tracker.r_valid && u_rob.u_tracker.r_id == 4'(id);
-      last_here  = beat_here && u_rob.u_tracker.beat_last;
+      beats_here = '0;
+      lasts_here = '0;
+      after_last = '0;
+      for (int k = 0; k < 2; k++) begin
+        logic here;
+        logic last;
+        here = 2'(k) < u_rob.u_tracker.r_count &&
+            u_rob.u_tracker.r_id[u_rob.u_tracker.r_read ^ 1'(k)] == 4'(id);
+        last = u_rob.u_tracker.u_mk_rob_tracker_chk.lasts[u_rob.u_tracker.r_read^1'(k)];
+        if (here) begin
+          beats_here = beats_here + 2'd1;
+          after_last = last ? '0 : after_last + 8'd1;
+          if (last) lasts_here = lasts_here + 2'd1;
+        end
+      end
+      placed_expected = lasts_here != '0 ? after_last :
+          8'(u_rob.u_tracker.received[id]) + 8'(beats_here);
+      if (after_last != '0 && burst_count[id] == '0) ids_bad = 1'b1;
+
+      // beats waiting in the r fifo continue the bursts of their id in order
+      begin
+        logic [5:0] position;
+        logic index;
+        logic [1:0] used;
+        position = u_rob.u_tracker.received[id];
+        index = u_rob.u_tracker.fifo_read[id];
+        used = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (2'(k) < u_rob.u_tracker.r_count &&
+              u_rob.u_tracker.r_id[u_rob.u_tracker.r_read ^ 1'(k)] == 4'(id)) begin
+            logic expected_last;
+            expected_last = position == u_rob.u_tracker.burst_table[{1'(id), index}].last;
+            if (used + 2'(ar_pending) >= u_rob.u_tracker.outstanding[id] ||
+                u_rob.u_tracker.u_mk_rob_tracker_chk.lasts[u_rob.u_tracker.r_read ^ 1'(k)] !=
+                expected_last) begin
+              ids_bad = 1'b1;
+            end
+            if (expected_last) begin
+              position = '0;
+              index = !index;
+              used = used + 2'd1;
+            end else begin
+              position = position + 6'd1;
+            end
+          end
+        end
+      end
       if (u_rob.u_tracker.outstanding[id] > 2'(READS_PER_ID) ||
           u_rob.u_tracker.u_mk_rob_tracker_chk.pushed[id] != 3'(u_rob.u_tracker.outstanding[id]) ||
           u_rob.u_tracker.u_mk_rob_tracker_chk.issued[id] != 3'(burst_count[id]) ||
-          3'(burst_count[id]) + 3'(ar_pending) + 3'(last_here) != 3'(u_rob.u_tracker.outstanding[id]) ||
-          burst_read[id] != (u_rob.u_tracker.fifo_read[id] ^ last_here) ||
+          3'(burst_count[id]) + 3'(ar_pending) + 3'(lasts_here) != 3'(u_rob.u_tracker.outstanding[id]) ||
+          burst_read[id] != (u_rob.u_tracker.fifo_read[id] ^ lasts_here[0]) ||
           burst_write[id] != (u_rob.u_tracker.fifo_write[id] ^ ar_pending) ||
-          (beat_here && 2'(ar_pending) + 2'(1) > u_rob.u_tracker.outstanding[id]) ||
+          (beats_here != '0 && 2'(ar_pending) + 2'(1) > u_rob.u_tracker.outstanding[id]) ||
           (u_rob.u_tracker.outstanding[id] == '0 && u_rob.u_tracker.received[id] != '0) ||
           (u_rob.u_tracker.outstanding[id] != '0 && u_rob.u_tracker.received[id] >
            u_rob.u_tracker.burst_table[{1'(id), u_rob.u_tracker.fifo_read[id]}].last) ||
           (burst_count[id] != '0 && beats_received[id] > burst_length[id][burst_read[id]]) ||
-          beats_received[id] != (beat_here ? (last_here ? '0 : 8'(u_rob.u_tracker.received[id]) + 8'd1) :
-              8'(u_rob.u_tracker.received[id]))) begin
+          beats_received[id] != placed_expected) begin
         ids_bad = 1'b1;
       end
       for (int position = 0; position < READS_PER_ID; position++) begin
@@ -497,7 +607,9 @@ module formal_rob (
   always_comb begin
     if (rst_n) begin
       full_buffer : cover (allocated_count == 4'(ENTRIES));
-      second_burst_done : cover (u_rob.burst_done && u_rob.burst_part);
+      second_burst_done :
+      cover (u_rob.u_tracker.r_pop && u_rob.u_tracker.beat_last &&
+          u_rob.u_tracker.beat_burst.slot != region_base[u_rob.u_tracker.beat_burst.entry]);
       both_ids_busy : cover (u_rob.u_tracker.outstanding == {IDS{2'(READS_PER_ID)}});
       row_consumed : cover (u_rob.output_pop && u_rob.beat.last && consume_pointer == 4'd2);
     end
@@ -513,6 +625,7 @@ module formal_rob (
       beats_bounded : assert (!bounds_bad);
       orders_consistent : assert (!orders_bad);
       slots_consistent : assert (!slots_bad);
+      written_consistent : assert (!written_bad);
       pipeline_consistent : assert (!pipeline_bad);
       tracker_consistent : assert (!tracker_bad);
       bursts_unshared : assert (!sharing_bad);

@@ -16,7 +16,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top formal_rob mk_pkg.sv mk_row_if.sv mk_axi_read_if.sv mk_beat_if.sv mk_job_if.sv mk_job_event_if.sv mk_log_if.sv mk_counter_if.sv mk_ram_1r1w.sv mk_rob_tracker.sv mk_rob.sv mk_rob_tracker_chk.sv mk_rob_chk.sv formal_rob.sv
+read_slang -D FORMAL --top formal_rob mk_pkg.sv mk_row_if.sv mk_axi_read_if.sv mk_beat_if.sv mk_cache_if.sv mk_job_if.sv mk_job_event_if.sv mk_log_if.sv mk_counter_if.sv mk_ram_1r1w.sv mk_rob_tracker.sv mk_rob_lookup.sv mk_rob.sv mk_rob_tracker_chk.sv mk_rob_chk.sv formal_rob.sv
 prep -top formal_rob
 memory_map
 opt -fast
@@ -36,17 +36,19 @@ reads: chformal -assert -assert2assume @ids @order @regions @slots
 opt_clean
 
 [files]
-mk_pkg.sv ../../rtl/pkg/mk_pkg.sv
-mk_row_if.sv ../../rtl/if/mk_row_if.sv
-mk_axi_read_if.sv ../../rtl/if/mk_axi_read_if.sv
-mk_beat_if.sv ../../rtl/if/mk_beat_if.sv
-mk_job_if.sv ../../rtl/if/mk_job_if.sv
-mk_job_event_if.sv ../../rtl/if/mk_job_event_if.sv
-mk_log_if.sv ../../rtl/if/mk_log_if.sv
-mk_counter_if.sv ../../rtl/if/mk_counter_if.sv
-mk_ram_1r1w.sv ../../rtl/lib/mk_ram_1r1w.sv
-mk_rob_tracker.sv ../../rtl/port/mk_rob_tracker.sv
-mk_rob.sv ../../rtl/port/mk_rob.sv
-mk_rob_tracker_chk.sv ../../rtl/port/mk_rob_tracker_chk.sv
-mk_rob_chk.sv ../../rtl/port/mk_rob_chk.sv
-formal_rob.sv
+mk_pkg.sv rtl/pkg/mk_pkg.sv
+mk_row_if.sv rtl/if/mk_row_if.sv
+mk_axi_read_if.sv rtl/if/mk_axi_read_if.sv
+mk_beat_if.sv rtl/if/mk_beat_if.sv
+mk_cache_if.sv rtl/if/mk_cache_if.sv
+mk_job_if.sv rtl/if/mk_job_if.sv
+mk_job_event_if.sv rtl/if/mk_job_event_if.sv
+mk_log_if.sv rtl/if/mk_log_if.sv
+mk_counter_if.sv rtl/if/mk_counter_if.sv
+mk_ram_1r1w.sv rtl/lib/mk_ram_1r1w.sv
+mk_rob_tracker.sv rtl/port/mk_rob_tracker.sv
+mk_rob_lookup.sv rtl/port/mk_rob_lookup.sv
+mk_rob.sv rtl/port/mk_rob.sv
+mk_rob_tracker_chk.sv rtl/port/mk_rob_tracker_chk.sv
+mk_rob_chk.sv rtl/port/mk_rob_chk.sv
+formal_rob.sv formal/rob/formal_rob.sv

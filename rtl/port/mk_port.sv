@@ -10,6 +10,7 @@ module mk_port
     mk_axi_read_if.manager axi,
     mk_drain_if.source drain,
     mk_cache_control_if.port cache_control,
+    mk_cache_if.port cache,
     mk_job_event_if.source events,
     mk_log_if.source log,
     mk_counter_if.source counters,
@@ -25,7 +26,6 @@ module mk_port
   mk_job_event_if reduce_events ();
   mk_counter_if rob_counters ();
 
-  logic coalesced;
   logic row_addr_busy;
   logic rob_busy;
   logic unpack_busy;
@@ -43,7 +43,6 @@ module mk_port
       .row(rows),
       .cache_control(cache_control),
       .events(row_addr_events),
-      .coalesced(coalesced),
       .busy(row_addr_busy)
   );
 
@@ -63,6 +62,8 @@ module mk_port
       .events(rob_events),
       .log(log),
       .counters(rob_counters),
+      .cache(cache),
+      .cache_enable(cache_control.enable),
       .busy(rob_busy)
   );
 
@@ -116,7 +117,7 @@ module mk_port
   // counters
   assign counters.read_beat = rob_counters.read_beat;
   assign counters.cache_hit = rob_counters.cache_hit;
-  assign counters.coalesced = coalesced || rob_counters.coalesced;
+  assign counters.coalesced = rob_counters.coalesced;
   assign counters.stall = rob_counters.stall;
 
   assign busy = row_addr_busy || rob_busy || unpack_busy || reduce_busy;

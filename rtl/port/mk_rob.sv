@@ -14,6 +14,8 @@ module mk_rob #(
     mk_job_event_if.source events,
     mk_log_if.source log,
     mk_counter_if.source counters,
+    mk_cache_if.port cache,
+    input logic cache_enable,
     output logic busy
 );
 
@@ -61,42 +63,78 @@ module mk_rob #(
   pointer_t free_pointer;
 
   // per-entry state
-  logic [1:0] pending[ENTRIES];
+  // A follower copies its leader's beat count and base slot, so release reads the leader's beats
+  // without a second lookup.
+  logic [BEATS_WIDTH-1:0] remaining[ENTRIES];
   logic failed[ENTRIES];
   logic [BEATS_WIDTH-1:0] entry_beats[ENTRIES];
+  beat_slot_t entry_base[ENTRIES];
   slot_t entry_slot[ENTRIES];
+  logic [1:0] entry_tail[ENTRIES];
+  logic reads[ENTRIES];
+  logic is_follower[ENTRIES];
+  entry_t leader_of[ENTRIES];
+  logic has_follower[ENTRIES];
+  entry_t youngest[ENTRIES];
 
   // allocation
-  // cacheable and leader are for the cache and the coalescing window
-  /* verilator lint_off UNUSEDSIGNAL */
   row_request_t request;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic no_beats;
   logic [BEATS_WIDTH-1:0] span_beats;
   logic [BEATS_WIDTH-1:0] need_beats;
-  logic two_bursts;
+  logic [BEATS_WIDTH-1:0] own_beats;
   logic entries_full;
   logic [BEAT_INDEX_WIDTH:0] beats_free;
   beat_slot_t beat_alloc;
   logic queue_ready;
+  logic lookup_ready;
+  logic run_valid;
   logic accept;
   entry_t alloc_entry;
   entry_info_t alloc_info;
   row_bytes_t tail_start;
   logic [13:0] tail_position;
+  logic [1:0] tail_kind;
 
   assign request = row.request;
   assign no_beats = request.zero || request.marker;
   assign span_beats = BEATS_WIDTH'((14'(request.address[5:0]) + 14'(request.bytes) - 14'd1) >> 6);
   assign need_beats = no_beats ? '0 : span_beats + 1'b1;
-  assign two_bursts = 8'(request.address[11:6]) + 8'(need_beats) > 8'd64;
   assign entries_full = alloc_pointer == {~free_pointer[ENTRY_WIDTH], free_pointer[ENTRY_WIDTH-1:0]};
   assign alloc_entry = alloc_pointer[ENTRY_WIDTH-1:0];
+  assign tail_kind = request.format == FORMAT_INT8 ? 2'd1 : request.format == FORMAT_INT4 ? 2'd2 : 2'd0;
 
-  assign row.ready = running && !entries_full && (BEAT_INDEX_WIDTH + 1)'(need_beats) <= beats_free &&
-      (queue_ready || no_beats);
+  // leader check
+  // The leader must still be waiting for release, and a row of another format must not take a
+  // tail captured at another offset.
+  entry_t head;
+  logic row_start;
+  logic issue;
+  entry_t leader;
+  entry_t leader_offset;
+  logic [ENTRY_WIDTH:0] unreleased;
+  logic head_released;
+  logic leader_waiting;
+  logic follower;
+  logic lookup;
+  logic read_ready;
+
+  assign leader = request.leader[ENTRY_WIDTH-1:0];
+  assign leader_offset = leader - release_pointer[ENTRY_WIDTH-1:0];
+  assign unreleased = alloc_pointer - release_pointer;
+  assign head_released = !row_start || issue;
+  assign leader_waiting = (ENTRY_WIDTH + 1)'(leader_offset) < unreleased &&
+      !(leader_offset == '0 && head_released);
+  assign follower = request.leader_valid && !no_beats && leader_waiting && reads[leader] &&
+      entry_tail[leader] == tail_kind;
+  assign lookup = !no_beats && !follower && request.cacheable && cache_enable;
+  assign own_beats = follower ? '0 : need_beats;
+
+  assign read_ready = no_beats || (lookup ? lookup_ready : queue_ready && !run_valid);
+  assign row.ready = running && !entries_full &&
+      (follower || (BEAT_INDEX_WIDTH + 1)'(need_beats) <= beats_free && read_ready);
   assign row.entry = rob_entry_t'(alloc_entry);
-  assign row.follower = 1'b0;
+  assign row.follower = row.valid && follower;
   assign accept = row.valid && row.ready;
 
   assign alloc_info = '{
@@ -114,8 +152,87 @@ module mk_rob #(
   assign tail_start = request.bytes - (request.format == FORMAT_INT4 ? row_bytes_t'(4) : row_bytes_t'(8));
   assign tail_position = 14'(request.address[5:0]) + 14'(tail_start);
 
-  // read tracker
+  // cache lookups
+  logic quantized;
+  logic run_ready;
+  entry_t run_entry;
+  logic [ADDR_WIDTH-7:0] run_beat_address;
+  logic [BEATS_WIDTH-1:0] run_beats;
+  beat_slot_t run_slot;
+  logic run_quantized;
+  logic [7:0] run_tail_beat;
+  logic [5:0] run_tail_shift;
+  logic reserve_valid;
+  beat_slot_t reserve_slot;
+  cache_way_t reserve_way;
+  line_address_t reserve_line;
+  logic hit_valid;
+  logic hit_ready;
+  entry_t hit_entry;
+  beat_slot_t hit_slot;
+  logic [ROW_DATA_WIDTH-1:0] hit_data;
+  logic hit_tail_first;
+  logic hit_tail_second;
+  logic [5:0] hit_tail_shift;
+  logic row_hit;
+  logic lookup_busy;
+
+  assign quantized = request.format == FORMAT_INT8 || request.format == FORMAT_INT4;
+
+  mk_rob_lookup #(
+      .ENTRIES(ENTRIES),
+      .BEAT_SLOTS(BEAT_SLOTS)
+  ) u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(accept && lookup),
+      .push_entry(alloc_entry),
+      .push_beat_address(request.address[ADDR_WIDTH-1:6]),
+      .push_beats(need_beats),
+      .push_slot(beat_alloc),
+      .push_quantized(quantized),
+      .push_tail_beat(BEATS_WIDTH'(tail_position[13:6])),
+      .push_tail_shift(tail_position[5:0]),
+      .push_ready(lookup_ready),
+      .lookup_valid(cache.lookup_valid),
+      .lookup_ready(cache.lookup_ready),
+      .lookup_line(cache.lookup_line),
+      .lookup_context(cache.lookup_context),
+      .result_valid(cache.result_valid),
+      .result_hit(cache.result_hit),
+      .result_reserved(cache.result_reserved),
+      .result_way(cache.result_way),
+      .result_context(cache.result_context),
+      .result_data(cache.result_data),
+      .run_valid(run_valid),
+      .run_ready(run_ready),
+      .run_entry(run_entry),
+      .run_beat_address(run_beat_address),
+      .run_beats(run_beats),
+      .run_slot(run_slot),
+      .run_quantized(run_quantized),
+      .run_tail_beat(run_tail_beat),
+      .run_tail_shift(run_tail_shift),
+      .reserve_valid(reserve_valid),
+      .reserve_slot(reserve_slot),
+      .reserve_way(reserve_way),
+      .reserve_line(reserve_line),
+      .hit_valid(hit_valid),
+      .hit_ready(hit_ready),
+      .hit_entry(hit_entry),
+      .hit_slot(hit_slot),
+      .hit_data(hit_data),
+      .hit_tail_first(hit_tail_first),
+      .hit_tail_second(hit_tail_second),
+      .hit_tail_shift(hit_tail_shift),
+      .row_hit(row_hit),
+      .busy(lookup_busy)
+  );
+
+  // read tracker, fed by missed runs ahead of rows that are not looked up
+  logic direct_push;
   logic write_valid;
+  logic write_ready;
   entry_t write_entry;
   beat_slot_t write_slot;
   logic [ROW_DATA_WIDTH-1:0] write_data;
@@ -123,9 +240,10 @@ module mk_rob #(
   logic write_tail_first;
   logic write_tail_second;
   logic [5:0] write_tail_shift;
-  logic burst_done;
-  logic burst_part;
   logic tracker_busy;
+
+  assign direct_push = accept && !no_beats && !follower && !lookup;
+  assign run_ready   = queue_ready;
 
   mk_rob_tracker #(
       .ENTRIES(ENTRIES),
@@ -135,17 +253,22 @@ module mk_rob #(
   ) u_tracker (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(accept && !no_beats),
-      .push_entry(alloc_entry),
-      .push_beat_address(request.address[ADDR_WIDTH-1:6]),
-      .push_beats(need_beats),
-      .push_slot(beat_alloc),
-      .push_quantized(request.format == FORMAT_INT8 || request.format == FORMAT_INT4),
-      .push_tail_beat(BEATS_WIDTH'(tail_position[13:6])),
-      .push_tail_shift(tail_position[5:0]),
+      .push_valid(run_valid || direct_push),
+      .push_entry(run_valid ? run_entry : alloc_entry),
+      .push_beat_address(run_valid ? run_beat_address : request.address[ADDR_WIDTH-1:6]),
+      .push_beats(run_valid ? run_beats : need_beats),
+      .push_slot(run_valid ? run_slot : beat_alloc),
+      .push_quantized(run_valid ? run_quantized : quantized),
+      .push_tail_beat(run_valid ? run_tail_beat : 8'(tail_position[13:6])),
+      .push_tail_shift(run_valid ? run_tail_shift : tail_position[5:0]),
       .push_ready(queue_ready),
       .axi(axi),
+      .reserve_valid(reserve_valid),
+      .reserve_slot(reserve_slot),
+      .reserve_way(reserve_way),
+      .reserve_line(reserve_line),
       .write_valid(write_valid),
+      .write_ready(write_ready),
       .write_entry(write_entry),
       .write_slot(write_slot),
       .write_data(write_data),
@@ -153,21 +276,43 @@ module mk_rob #(
       .write_tail_first(write_tail_first),
       .write_tail_second(write_tail_second),
       .write_tail_shift(write_tail_shift),
-      .burst_done(burst_done),
-      .burst_part(burst_part),
+      .fill_valid(cache.fill_valid),
+      .fill_ready(cache.fill_ready),
+      .fill_line(cache.fill_line),
+      .fill_way(cache.fill_way),
+      .fill_error(cache.fill_error),
+      .fill_data(cache.fill_data),
       .busy(tracker_busy)
   );
 
-  // beat buffer write port, the only source until cache hits share it
+  // beat buffer write port, round robin between r beats and hit data
+  logic hit_turn;
+  logic read_write;
   logic buffer_write;
   beat_slot_t buffer_write_slot;
   logic [ROW_DATA_WIDTH-1:0] buffer_write_data;
   entry_t buffer_write_entry;
+  logic buffer_tail_first;
+  logic buffer_tail_second;
+  logic [5:0] buffer_tail_shift;
 
-  assign buffer_write = write_valid;
-  assign buffer_write_slot = write_slot;
-  assign buffer_write_data = write_data;
-  assign buffer_write_entry = write_entry;
+  assign write_ready = !hit_valid || !hit_turn;
+  assign hit_ready   = !write_valid || hit_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hit_turn <= 1'b0;
+    else if (read_write) hit_turn <= 1'b1;
+    else if (hit_valid && hit_ready) hit_turn <= 1'b0;
+  end
+
+  assign read_write = write_valid && write_ready;
+  assign buffer_write = read_write || hit_valid && hit_ready;
+  assign buffer_write_slot = read_write ? write_slot : hit_slot;
+  assign buffer_write_data = read_write ? write_data : hit_data;
+  assign buffer_write_entry = read_write ? write_entry : hit_entry;
+  assign buffer_tail_first = read_write ? write_tail_first : hit_tail_first;
+  assign buffer_tail_second = read_write ? write_tail_second : hit_tail_second;
+  assign buffer_tail_shift = read_write ? write_tail_shift : hit_tail_shift;
 
   // tail capture
   // The tail can straddle two beats, so the first beat gives the bytes from the shift up and the
@@ -178,44 +323,55 @@ module mk_rob #(
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       logic [6:0] position;
-      position = 7'(write_tail_shift) + 7'(i);
+      position = 7'(buffer_tail_shift) + 7'(i);
       tail_data[8*i+:8] = buffer_write_data[8*position[5:0]+:8];
       tail_mask[i] = buffer_write &&
-          (write_tail_first && !position[6] || write_tail_second && position[6]);
+          (buffer_tail_first && !position[6] || buffer_tail_second && position[6]);
     end
   end
 
   // entry state updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < ENTRIES; e++) pending[e] <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        remaining[e] <= '0;
+        has_follower[e] <= 1'b0;
+      end
     end else begin
-      if (accept) pending[alloc_entry] <= {two_bursts, !no_beats};
-      if (burst_done) pending[write_entry][burst_part] <= 1'b0;
+      if (accept) begin
+        remaining[alloc_entry] <= own_beats;
+        has_follower[alloc_entry] <= 1'b0;
+      end
+      if (buffer_write) remaining[buffer_write_entry] <= remaining[buffer_write_entry] - 1'b1;
+      if (accept && follower) has_follower[leader] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
       failed[alloc_entry] <= 1'b0;
-      entry_beats[alloc_entry] <= need_beats;
+      entry_beats[alloc_entry] <= follower ? entry_beats[leader] : need_beats;
+      entry_base[alloc_entry] <= follower ? entry_base[leader] : beat_alloc;
       entry_slot[alloc_entry] <= request.slot;
+      entry_tail[alloc_entry] <= tail_kind;
+      reads[alloc_entry] <= !no_beats && !follower;
+      is_follower[alloc_entry] <= follower;
+      leader_of[alloc_entry] <= leader;
     end
-    if (write_valid && write_error) failed[write_entry] <= 1'b1;
+    if (accept && follower) youngest[leader] <= alloc_entry;
+    if (read_write && write_error) failed[write_entry] <= 1'b1;
   end
 
   // release, one beat a cycle in issue order
-  entry_t head;
+  entry_t head_source;
   logic head_complete;
   logic [BEATS_WIDTH-1:0] head_beats;
   logic [BEATS_WIDTH-1:0] release_index;
   beat_slot_t release_slot;
-  logic row_start;
   logic head_discard;
   logic head_single;
   logic head_last;
   logic credit;
-  logic issue;
 
   logic stage_valid;
   logic stage_first;
@@ -228,8 +384,10 @@ module mk_rob #(
   logic output_pop;
 
   assign head = release_pointer[ENTRY_WIDTH-1:0];
-  assign head_complete = release_pointer != alloc_pointer && pending[head] == '0;
+  assign head_source = is_follower[head] ? leader_of[head] : head;
+  assign head_complete = release_pointer != alloc_pointer && remaining[head] == '0;
   assign head_beats = entry_beats[head];
+  assign release_slot = entry_base[head] + BEAT_INDEX_WIDTH'(release_index);
   assign row_start = release_index == '0;
   assign head_discard = row_start && jobs.aborted[entry_slot[head]];
   assign head_single = head_beats == '0 || head_discard;
@@ -241,15 +399,13 @@ module mk_rob #(
     if (!rst_n) begin
       release_pointer <= '0;
       release_index <= '0;
-      release_slot <= '0;
       stage_valid <= 1'b0;
     end else begin
       stage_valid <= issue;
       if (issue) begin
         if (head_last) begin
           release_pointer <= release_pointer + 1'b1;
-          release_index <= '0;
-          release_slot <= release_slot + BEAT_INDEX_WIDTH'(head_beats);
+          release_index   <= '0;
         end else begin
           release_index <= release_index + 1'b1;
         end
@@ -264,7 +420,7 @@ module mk_rob #(
     end
     if (issue && row_start) begin
       row_discard <= head_discard;
-      row_error <= failed[head];
+      row_error <= failed[head_source];
       row_slot <= entry_slot[head];
     end
   end
@@ -284,7 +440,7 @@ module mk_rob #(
   ) u_beat_buffer (
       .clk(clk),
       .read_enable(issue && !head_single),
-      .read_address(release_slot + BEAT_INDEX_WIDTH'(release_index)),
+      .read_address(release_slot),
       .read_data(buffer_read_data),
       .write_enable(buffer_write),
       .write_address(buffer_write_slot),
@@ -314,7 +470,7 @@ module mk_rob #(
   ) u_tail (
       .clk(clk),
       .read_enable(issue && row_start),
-      .read_address(head),
+      .read_address(head_source),
       .read_data(tail_read_data),
       .write_enable(tail_mask != '0),
       .write_address(buffer_write_entry),
@@ -377,12 +533,20 @@ module mk_rob #(
   assign beat.info  = output_info[output_read];
   assign output_pop = beat.valid && beat.ready;
 
-  // allocation, consumption and free in issue order
-  logic   free_enable;
+  // allocation, consumption and free in issue order, a leader only once its youngest follower is
+  // consumed
+  logic free_enable;
   entry_t free_entry;
+  entry_t youngest_offset;
+  logic [ENTRY_WIDTH:0] consumed;
+  logic [BEATS_WIDTH-1:0] free_beats;
 
-  assign free_entry  = free_pointer[ENTRY_WIDTH-1:0];
-  assign free_enable = free_pointer != consume_pointer;
+  assign free_entry = free_pointer[ENTRY_WIDTH-1:0];
+  assign youngest_offset = youngest[free_entry] - free_entry;
+  assign consumed = consume_pointer - free_pointer;
+  assign free_enable = consumed != '0 &&
+      (!has_follower[free_entry] || (ENTRY_WIDTH + 1)'(youngest_offset) < consumed);
+  assign free_beats = is_follower[free_entry] ? '0 : entry_beats[free_entry];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -394,13 +558,12 @@ module mk_rob #(
     end else begin
       if (accept) begin
         alloc_pointer <= alloc_pointer + 1'b1;
-        beat_alloc <= beat_alloc + BEAT_INDEX_WIDTH'(need_beats);
+        beat_alloc <= beat_alloc + BEAT_INDEX_WIDTH'(own_beats);
       end
       if (output_pop && beat.last) consume_pointer <= consume_pointer + 1'b1;
       if (free_enable) free_pointer <= free_pointer + 1'b1;
-      beats_free <= beats_free +
-          (free_enable ? (BEAT_INDEX_WIDTH + 1)'(entry_beats[free_entry]) : '0) -
-          (accept ? (BEAT_INDEX_WIDTH + 1)'(need_beats) : '0);
+      beats_free <= beats_free + (free_enable ? (BEAT_INDEX_WIDTH + 1)'(free_beats) : '0) -
+          (accept ? (BEAT_INDEX_WIDTH + 1)'(own_beats) : '0);
     end
   end
 
@@ -447,14 +610,19 @@ module mk_rob #(
 
   // counters
   always_ff @(posedge clk) begin
-    if (!rst_n) counters.stall <= 1'b0;
-    else counters.stall <= row.valid && !row.ready;
+    if (!rst_n) begin
+      counters.stall <= 1'b0;
+      counters.read_beat <= 1'b0;
+      counters.cache_hit <= 1'b0;
+      counters.coalesced <= 1'b0;
+    end else begin
+      counters.stall <= row.valid && !row.ready;
+      counters.read_beat <= read_write;
+      counters.cache_hit <= row_hit;
+      counters.coalesced <= accept && follower;
+    end
   end
 
-  assign counters.read_beat = write_valid;
-  assign counters.cache_hit = 1'b0;
-  assign counters.coalesced = 1'b0;
-
-  assign busy = alloc_pointer != free_pointer || tracker_busy;
+  assign busy = alloc_pointer != free_pointer || tracker_busy || lookup_busy;
 
 endmodule

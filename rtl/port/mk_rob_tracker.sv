@@ -11,21 +11,28 @@ module mk_rob_tracker #(
     input logic clk,
     input logic rst_n,
 
-    // rows to read, in allocation order
+    // runs of beats to read, each within one row
     input  logic                          push_valid,
     input  logic [       ENTRY_WIDTH-1:0] push_entry,
     input  logic [BEAT_ADDRESS_WIDTH-1:0] push_beat_address,
     input  logic [       BEATS_WIDTH-1:0] push_beats,
     input  logic [  BEAT_INDEX_WIDTH-1:0] push_slot,
     input  logic                          push_quantized,
-    input  logic [       BEATS_WIDTH-1:0] push_tail_beat,
+    input  logic [                   7:0] push_tail_beat,
     input  logic [                   5:0] push_tail_shift,
     output logic                          push_ready,
 
     mk_axi_read_if.manager axi,
 
+    // cache reservations of missed beats, by beat slot
+    input logic                                         reserve_valid,
+    input logic                  [BEAT_INDEX_WIDTH-1:0] reserve_slot,
+    input mk_pkg::cache_way_t                           reserve_way,
+    input mk_pkg::line_address_t                        reserve_line,
+
     // returned beats towards the beat buffer write port
     output logic                              write_valid,
+    input  logic                              write_ready,
     output logic [           ENTRY_WIDTH-1:0] write_entry,
     output logic [      BEAT_INDEX_WIDTH-1:0] write_slot,
     output logic [mk_pkg::ROW_DATA_WIDTH-1:0] write_data,
@@ -33,8 +40,14 @@ module mk_rob_tracker #(
     output logic                              write_tail_first,
     output logic                              write_tail_second,
     output logic [                       5:0] write_tail_shift,
-    output logic                              burst_done,
-    output logic                              burst_part,
+
+    // fills of reserved lines
+    output logic                                               fill_valid,
+    input  logic                                               fill_ready,
+    output mk_pkg::line_address_t                              fill_line,
+    output mk_pkg::cache_way_t                                 fill_way,
+    output logic                                               fill_error,
+    output logic                  [mk_pkg::ROW_DATA_WIDTH-1:0] fill_data,
 
     output logic busy
 );
@@ -47,27 +60,31 @@ module mk_rob_tracker #(
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_WIDTH = $clog2(QUEUE_DEPTH);
   localparam int unsigned PAGE_BEATS = 4096 / ROW_BEAT_BYTES;
+  localparam int unsigned RESERVE_WIDTH = LINE_ADDR_WIDTH + CACHE_WAY_WIDTH;
+  localparam int unsigned FILL_DEPTH = 4;
+  localparam int unsigned FILL_WIDTH = $clog2(FILL_DEPTH);
 
   if (IDS != 2 ** ID_WIDTH || READS_PER_ID != 2 ** DEPTH_WIDTH) begin : g_size_check
     $error("IDS and READS_PER_ID must be powers of two");
   end
 
   // row queue
+  // tail_beat is the tail's first beat counted from the run start, negative when the tail began
+  // before the run
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0] entry;
     logic [BEAT_ADDRESS_WIDTH-1:0] beat_address;
     logic [BEATS_WIDTH-1:0] beats;
     logic [BEAT_INDEX_WIDTH-1:0] slot;
     logic quantized;
-    logic [BEATS_WIDTH-1:0] tail_beat;
+    logic [7:0] tail_beat;
     logic [5:0] tail_shift;
   } row_t;
 
   // tail_beat is the tail's beat within the burst plus one, so 0 means the tail began on the last
-  // beat of the burst before, and 8'h80 marks a row without a tail
+  // beat of the burst before, and 8'h80 marks a run without a tail
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0] entry;
-    logic part;
     logic [BEAT_INDEX_WIDTH-1:0] slot;
     logic [5:0] last;
     logic [7:0] tail_beat;
@@ -129,10 +146,9 @@ module mk_rob_tracker #(
   assign burst_beat_address = head.beat_address + BEAT_ADDRESS_WIDTH'(burst_start);
 
   assign burst.entry = head.entry;
-  assign burst.part = part;
   assign burst.slot = head.slot + BEAT_INDEX_WIDTH'(burst_start);
   assign burst.last = 6'(burst_length - 1'b1);
-  assign burst.tail_beat = head.quantized ? 8'(head.tail_beat) + 8'd1 - 8'(burst_start) : 8'h80;
+  assign burst.tail_beat = head.quantized ? head.tail_beat + 8'd1 - 8'(burst_start) : 8'h80;
   assign burst.tail_shift = head.tail_shift;
 
   // id choice, round robin over ids with room
@@ -203,50 +219,170 @@ module mk_rob_tracker #(
     if (ar_load) burst_table[{chosen_id, fifo_write[chosen_id]}] <= burst;
   end
 
-  // r channel register
+  // r channel fifo
+  // rready comes from the registered count alone, so it never depends on rvalid, rid or on the
+  // write port choice of the same cycle
+  logic [1:0] r_count;
+  logic r_write;
+  logic r_read;
+  axi_id_t r_id[2];
+  logic [ROW_DATA_WIDTH-1:0] r_data[2];
+  logic r_error[2];
+  logic r_push;
+  logic r_pop;
   logic r_valid;
-  axi_id_t r_id;
-  logic [ROW_DATA_WIDTH-1:0] r_data;
-  logic r_error;
+
+  assign axi.rready = rst_n && r_count != 2'd2;
+  assign r_push = axi.rvalid && axi.rready;
+  assign r_valid = r_count != '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) r_valid <= 1'b0;
-    else r_valid <= axi.rvalid && axi.rready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (axi.rvalid && axi.rready) begin
-      r_id <= axi.rid;
-      r_data <= axi.rdata;
-      r_error <= axi.rresp == AXI_RESP_SLVERR || axi.rresp == AXI_RESP_DECERR;
+    if (r_push) begin
+      r_id[r_write] <= axi.rid;
+      r_data[r_write] <= axi.rdata;
+      r_error[r_write] <= axi.rresp == AXI_RESP_SLVERR || axi.rresp == AXI_RESP_DECERR;
     end
   end
 
-  assign axi.rready = rst_n;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_count <= '0;
+      r_write <= 1'b0;
+      r_read  <= 1'b0;
+    end else begin
+      r_count <= r_count + 2'(r_push) - 2'(r_pop);
+      if (r_push) r_write <= !r_write;
+      if (r_pop) r_read <= !r_read;
+    end
+  end
 
-  // beat placement
+  // burst of the oldest r beat
   logic [ID_WIDTH-1:0] beat_id;
   burst_t beat_burst;
   logic [5:0] beat_count;
   logic [7:0] beat_number;
   logic beat_last;
+  logic [BEAT_INDEX_WIDTH-1:0] beat_slot;
 
-  assign beat_id = ID_WIDTH'(r_id);
+  assign beat_id = ID_WIDTH'(r_id[r_read]);
   assign beat_burst = burst_table[{beat_id, fifo_read[beat_id]}];
   assign beat_count = received[beat_id];
   assign beat_number = 8'(beat_count);
   assign beat_last = beat_count == beat_burst.last;
+  assign beat_slot = beat_burst.slot + BEAT_INDEX_WIDTH'(beat_count);
 
-  assign write_valid = r_valid;
+  logic [BEAT_SLOTS-1:0] reserved;
+
+  // write request and fill
+  // Every r beat waits for room in the fill queue, not only a reserved one, so that the write
+  // request does not wait on the reservation lookup. A fill is pushed one cycle after its beat is
+  // written, when the reserved way and line have been read.
+  logic fill_space;
+  logic write_done;
+  logic fill_pending;
+  logic fill_pending_error;
+  logic [ROW_DATA_WIDTH-1:0] fill_pending_data;
+
+  assign write_valid = r_valid && fill_space;
+  assign write_done = write_valid && write_ready;
+  assign r_pop = write_done;
+
   assign write_entry = beat_burst.entry;
-  assign write_slot = beat_burst.slot + BEAT_INDEX_WIDTH'(beat_count);
-  assign write_data = r_data;
-  assign write_error = r_error;
+  assign write_slot = beat_slot;
+  assign write_data = r_data[r_read];
+  assign write_error = r_error[r_read];
   assign write_tail_first = beat_number + 8'd1 == beat_burst.tail_beat;
   assign write_tail_second = beat_number == beat_burst.tail_beat;
   assign write_tail_shift = beat_burst.tail_shift;
-  assign burst_done = r_valid && beat_last;
-  assign burst_part = beat_burst.part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_pending <= 1'b0;
+    else fill_pending <= write_done && reserved[beat_slot];
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_done && reserved[beat_slot]) begin
+      fill_pending_error <= r_error[r_read];
+      fill_pending_data  <= r_data[r_read];
+    end
+  end
+
+  // reservations
+  logic [RESERVE_WIDTH-1:0] reserve_read_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      if (reserve_valid) reserved[reserve_slot] <= 1'b1;
+      if (r_pop) reserved[beat_slot] <= 1'b0;
+    end
+  end
+
+  mk_ram_1r1w #(
+      .DEPTH(BEAT_SLOTS),
+      .WIDTH(RESERVE_WIDTH),
+      .MASK_WIDTH(1)
+  ) u_reservations (
+      .clk(clk),
+      .read_enable(write_done && reserved[beat_slot]),
+      .read_address(beat_slot),
+      .read_data(reserve_read_data),
+      .write_enable(reserve_valid),
+      .write_address(reserve_slot),
+      .write_data({reserve_line, reserve_way}),
+      .write_mask(1'b1)
+  );
+
+  // fill queue, a full queue holds the r channel
+  typedef struct packed {
+    line_address_t line;
+    cache_way_t way;
+    logic error;
+    logic [ROW_DATA_WIDTH-1:0] data;
+  } fill_t;
+
+  // Room is judged from the registered count and the fill still being read, so a queue of four
+  // keeps r beats flowing at one a cycle while the cache takes one fill a cycle.
+  fill_t fill_queue[FILL_DEPTH];
+  logic [FILL_WIDTH:0] fill_count;
+  logic [FILL_WIDTH-1:0] fill_write;
+  logic [FILL_WIDTH-1:0] fill_read;
+  logic fill_push;
+  logic fill_pop;
+
+  assign fill_space = fill_count + (FILL_WIDTH + 1)'(fill_pending) < (FILL_WIDTH + 1)'(FILL_DEPTH);
+  assign fill_push  = fill_pending;
+  assign fill_pop   = fill_valid && fill_ready;
+
+  always_ff @(posedge clk) begin
+    if (fill_push) begin
+      fill_queue[fill_write] <= '{
+          line: reserve_read_data[RESERVE_WIDTH-1:CACHE_WAY_WIDTH],
+          way: reserve_read_data[CACHE_WAY_WIDTH-1:0],
+          error: fill_pending_error,
+          data: fill_pending_data
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_count <= '0;
+      fill_write <= '0;
+      fill_read  <= '0;
+    end else begin
+      fill_count <= fill_count + (FILL_WIDTH + 1)'(fill_push) - (FILL_WIDTH + 1)'(fill_pop);
+      if (fill_push) fill_write <= fill_write + 1'b1;
+      if (fill_pop) fill_read <= fill_read + 1'b1;
+    end
+  end
+
+  assign fill_valid = fill_count != '0;
+  assign fill_line  = fill_queue[fill_read].line;
+  assign fill_way   = fill_queue[fill_read].way;
+  assign fill_error = fill_queue[fill_read].error;
+  assign fill_data  = fill_queue[fill_read].data;
 
   // per-id counts
   logic [IDS-1:0] id_push;
@@ -256,7 +392,7 @@ module mk_rob_tracker #(
   always_comb begin
     for (int id = 0; id < IDS; id++) begin
       id_push[id] = ar_load && chosen_id == ID_WIDTH'(id);
-      id_beat[id] = r_valid && beat_id == ID_WIDTH'(id);
+      id_beat[id] = r_pop && beat_id == ID_WIDTH'(id);
       id_pop[id]  = id_beat[id] && beat_last;
     end
   end
@@ -277,6 +413,7 @@ module mk_rob_tracker #(
     end
   end
 
-  assign busy = r_valid || ar_valid || queue_count != '0 || outstanding != '0;
+  assign busy = r_valid || fill_pending || fill_valid || ar_valid || queue_count != '0 ||
+      outstanding != '0;
 
 endmodule

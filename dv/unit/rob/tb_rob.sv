@@ -21,7 +21,8 @@ module tb_rob #(
     PHASE_SINGLE,
     PHASE_FULL_BEATS,
     PHASE_PAGE,
-    PHASE_FOUR_BEATS
+    PHASE_FOUR_BEATS,
+    PHASE_HOT
   } phase_e;
 
   // accepted row and what the bench knew about its slot then
@@ -45,6 +46,12 @@ module tb_rob #(
     address_t address;
   } report_t;
 
+  typedef struct packed {
+    line_address_t line;
+    cache_context_t owner;
+    logic [63:0] ready_time;
+  } lookup_t;
+
   logic clk;
   logic rst_n;
   logic busy;
@@ -56,6 +63,8 @@ module tb_rob #(
   mk_job_event_if events ();
   mk_log_if log ();
   mk_counter_if counters ();
+  mk_cache_if cache ();
+  logic cache_enable;
 
   mk_rob #(
       .ENTRIES(ENTRIES),
@@ -73,6 +82,8 @@ module tb_rob #(
       .events(events),
       .log(log),
       .counters(counters),
+      .cache(cache),
+      .cache_enable(cache_enable),
       .busy(busy)
   );
 
@@ -140,6 +151,12 @@ module tb_rob #(
   int unsigned beat_ready_percent;
   int unsigned row_valid_percent;
   int unsigned abort_period;
+  int unsigned follow_percent;
+  int unsigned stale_percent;
+  int unsigned hit_percent;
+  int unsigned reserve_percent;
+  int unsigned lookup_ready_percent;
+  int unsigned fill_ready_percent;
   bit reset_pending;
   bit reset_ending;
   bit started;
@@ -173,6 +190,35 @@ module tb_rob #(
   int unsigned max_bursts;
   longint unsigned last_progress;
 
+  // window and cache state seen by the bench
+  bit key_valid[ENTRIES];
+  row_request_t entry_request[ENTRIES];
+  bit entry_released[ENTRIES];
+  bit entry_consumed[ENTRIES];
+  bit entry_discarded[ENTRIES];
+  int unsigned orphan_followers;
+  int unsigned follower_count[ENTRIES];
+  rob_entry_t entry_leader[ENTRIES];
+  bit entry_follows[ENTRIES];
+  int unsigned entry_beats[ENTRIES];
+  int unsigned entry_hits[ENTRIES];
+  rob_entry_t recent_leaders[$];
+  address_t hot_rows[16];
+  lookup_t lookups[$];
+  logic [63:0] last_result_time;
+  cache_way_t pending_lines[line_address_t];
+  int unsigned followers;
+  int unsigned follower_pulses;
+  int unsigned stale_offers;
+  int unsigned hit_rows;
+  int unsigned hit_row_pulses;
+  int unsigned hit_beats;
+  int unsigned miss_beats;
+  int unsigned reservations;
+  int unsigned fills;
+  int unsigned error_fills;
+  int unsigned lookups_sent;
+
   // row generation
   function automatic address_t random_base();
     address_t address;
@@ -205,7 +251,15 @@ module tb_rob #(
     dim = dim_t'(8 + random_below(MAX_DIM - 7));
 
     choice = kind == PHASE_PAGE ? 70 + random_below(10) : random_below(100);
-    if (kind == PHASE_SINGLE) begin
+    if (kind == PHASE_HOT) begin
+      // few rows, so that leaders are often in flight and lines often cached
+      int unsigned hot;
+      hot = random_below(16);
+      base = hot_rows[hot] & ~address_t'(63);
+      offset = hot_rows[hot][5:0];
+      format = row_format_e'(hot % 5);
+      dim = hot < 10 ? dim_t'(8 + 4 * hot) : dim_t'(8 + 96 * (hot - 10));
+    end else if (kind == PHASE_SINGLE) begin
       format = FORMAT_FP32;
       dim = dim_t'(8 + random_below(9));
       offset = 6'(4 * random_below(16 - int'(dim) + 1));
@@ -259,7 +313,36 @@ module tb_rob #(
     request.format  = format;
     request.bytes   = row_bytes(dim, format);
     request.address = base | address_t'(offset);
+
+    // a match the window would present, now and then one whose leader has been released
+    if (!request.zero && !request.marker && recent_leaders.size() != 0 && random_below(
+            100
+        ) < follow_percent) begin
+      rob_entry_t leader;
+      leader = recent_leaders[random_below(recent_leaders.size())];
+      if (key_valid[leader[$clog2(
+              ENTRIES
+          )-1:0]] && (!entry_released[leader[$clog2(
+              ENTRIES
+          )-1:0]] || random_below(
+              100
+          ) < stale_percent)) begin
+        row_request_t source;
+        source = entry_request[leader[$clog2(ENTRIES)-1:0]];
+        request.address = source.address;
+        request.bytes = source.bytes;
+        request.format = source.format;
+        request.zero = 1'b0;
+        request.marker = 1'b0;
+        request.leader_valid = 1'b1;
+        request.leader = leader;
+      end
+    end
     return request;
+  endfunction
+
+  function automatic bit same_key(row_request_t a, row_request_t b);
+    return a.address == b.address && a.bytes == b.bytes && a.format == b.format;
   endfunction
 
   // row requester
@@ -270,11 +353,41 @@ module tb_rob #(
       if (row.valid && !row.ready) stall_cycles++;
       if (row.valid && row.ready) begin
         int unsigned beats;
-        beats = row_beat_count(row.request);
-        if (entry_in_use[row.entry[$clog2(ENTRIES)-1:0]] || 32'(row.entry) >= ENTRIES) begin
+        int unsigned entry;
+        int unsigned leader;
+        bit expect_follower;
+        beats  = row_beat_count(row.request);
+        entry  = int'(row.entry);
+        leader = int'(row.request.leader) % ENTRIES;
+        if (entry >= ENTRIES || entry_in_use[entry]) begin
           $fatal(1, "entry %0d allocated while in use", row.entry);
         end
-        entry_in_use[row.entry[$clog2(ENTRIES)-1:0]] = 1'b1;
+        expect_follower = row.request.leader_valid && !entry_released[leader] &&
+            !(row.release_valid && int'(row.release_entry) == leader);
+        if (row.follower != expect_follower) begin
+          $fatal(1, "row at %h with leader %0d (valid %0d): follower %0d, expected %0d",
+                 row.request.address, leader, row.request.leader_valid, row.follower,
+                 expect_follower);
+        end
+        if (row.request.leader_valid && !expect_follower) stale_offers++;
+        entry_in_use[entry] = 1'b1;
+        entry_released[entry] = 1'b0;
+        entry_consumed[entry] = 1'b0;
+        follower_count[entry] = 0;
+        entry_follows[entry] = row.follower;
+        entry_leader[entry] = row.request.leader;
+        entry_request[entry] = row.request;
+        entry_hits[entry] = 0;
+        entry_beats[entry] = beats;
+        key_valid[entry] = !row.follower && beats != 0;
+        if (row.follower) begin
+          followers++;
+          follower_count[leader]++;
+          beats = 0;
+        end else if (key_valid[entry]) begin
+          recent_leaders.push_back(row.entry);
+          if (recent_leaders.size() > 32) void'(recent_leaders.pop_front());
+        end
         expected.push_back('{request: row.request, entry: row.entry,
                            aborted: jobs.aborted[row.request.slot],
                            toggles: toggles[row.request.slot]});
@@ -302,7 +415,99 @@ module tb_rob #(
         end else begin
           row.valid <= 1'b0;
         end
+      end else if (row.request.leader_valid) begin
+        // the window withdraws a match once the entry holds another row, and may on release
+        int unsigned leader;
+        leader = int'(row.request.leader) % ENTRIES;
+        if (!key_valid[leader] || !same_key(
+                entry_request[leader], row.request
+            ) || (entry_released[leader] && random_below(
+                2
+            ) == 0)) begin
+          row.request.leader_valid <= 1'b0;
+        end
       end
+      if (row.release_valid) entry_released[int'(row.release_entry)] = 1'b1;
+    end
+  end
+
+  // stub cache: in-order results after a random delay, hits only on lines without an error
+  // response, reservations that must each be filled exactly once
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cache.lookup_ready <= 1'b0;
+      cache.result_valid <= 1'b0;
+      cache.fill_ready   <= 1'b0;
+      lookups.delete();
+      pending_lines.delete();
+      last_result_time = 0;
+    end else begin
+      if (cache.lookup_valid && cache.lookup_ready) begin
+        lookup_t lookup;
+        logic [63:0] ready_time;
+        ready_time = cycle + 64'(2 + random_below(random_below(4) == 0 ? 12 : 3));
+        if (ready_time <= last_result_time) ready_time = last_result_time + 1;
+        last_result_time = ready_time;
+        lookup.line = cache.lookup_line;
+        lookup.owner = cache.lookup_context;
+        lookup.ready_time = ready_time;
+        lookups.push_back(lookup);
+        lookups_sent++;
+      end
+      cache.lookup_ready <= random_below(100) < lookup_ready_percent;
+
+      cache.result_valid <= 1'b0;
+      if (lookups.size() != 0 && lookups[0].ready_time <= cycle) begin
+        lookup_t lookup;
+        int unsigned entry;
+        int unsigned index;
+        bit hit;
+        lookup = lookups.pop_front();
+        entry = int'(lookup.owner >> ($clog2(BEAT_SLOTS) + ROW_BEATS_WIDTH));
+        index = int'(lookup.owner[ROW_BEATS_WIDTH-1:0]);
+        hit = random_below(100) < hit_percent && !pending_lines.exists(lookup.line) &&
+            memory_response(lookup.line) == AXI_RESP_OKAY;
+        cache.result_valid <= 1'b1;
+        cache.result_hit <= hit;
+        cache.result_reserved <= 1'b0;
+        cache.result_way <= cache_way_t'(random_below(CACHE_WAYS));
+        cache.result_context <= lookup.owner;
+        cache.result_data <= hit ? memory_beat(lookup.line) : 'x;
+        if (hit) begin
+          hit_beats++;
+          entry_hits[entry]++;
+          if (index + 1 == entry_beats[entry] && entry_hits[entry] == entry_beats[entry]) begin
+            hit_rows++;
+          end
+        end else begin
+          miss_beats++;
+          if (!pending_lines.exists(lookup.line) && random_below(100) < reserve_percent) begin
+            cache_way_t way;
+            way = cache_way_t'(random_below(CACHE_WAYS));
+            pending_lines[lookup.line] = way;
+            cache.result_reserved <= 1'b1;
+            cache.result_way <= way;
+            reservations++;
+          end
+        end
+      end
+
+      if (cache.fill_valid && cache.fill_ready) begin
+        if (!pending_lines.exists(cache.fill_line)) begin
+          $fatal(1, "fill of line %h, which is not pending", cache.fill_line);
+        end
+        if (pending_lines[cache.fill_line] != cache.fill_way) $fatal(1, "fill to the wrong way");
+        if (cache.fill_error != (memory_response(cache.fill_line) != AXI_RESP_OKAY)) begin
+          $fatal(1, "fill of line %h: error %0d", cache.fill_line, cache.fill_error);
+        end
+        if (!cache.fill_error && cache.fill_data != memory_beat(cache.fill_line)) begin
+          $fatal(1, "fill of line %h: wrong data", cache.fill_line);
+        end
+        if (cache.fill_error) error_fills++;
+        pending_lines.delete(cache.fill_line);
+        fills++;
+      end
+      cache.fill_ready <= random_below(100) < fill_ready_percent;
     end
   end
 
@@ -459,6 +664,11 @@ module tb_rob #(
           end
           if (current_beats == 0 && beat.info.error) $fatal(1, "row without beats has an error");
           if (beat.info.discard) discarded_rows++;
+          entry_discarded[int'(current.entry)] = beat.info.discard;
+          if (entry_follows[int'(current.entry)] && !beat.info.discard &&
+              entry_discarded[int'(entry_leader[int'(current.entry)]) % ENTRIES]) begin
+            orphan_followers++;
+          end
           if (current_checked && expected_error) error_rows++;
           if (beat.info.error && !beat.info.discard) begin
             reports.push_back('{slot: current.request.slot, address: current.request.address});
@@ -483,10 +693,24 @@ module tb_rob #(
         current_beat++;
         in_row = !beat.last;
         if (beat.last) begin
+          int unsigned entry;
+          entry = int'(current.entry);
           released_rows++;
           entries_in_flight--;
-          beats_in_flight -= row_beat_count(current.request);
-          entry_in_use[current.entry[$clog2(ENTRIES)-1:0]] = 1'b0;
+          entry_consumed[entry] = 1'b1;
+          if (entry_follows[entry]) begin
+            int unsigned leader;
+            leader = int'(entry_leader[entry]) % ENTRIES;
+            follower_count[leader]--;
+            if (follower_count[leader] == 0 && entry_consumed[leader]) begin
+              entry_in_use[leader] = 1'b0;
+              beats_in_flight -= entry_beats[leader];
+            end
+          end
+          if (follower_count[entry] == 0) begin
+            entry_in_use[entry] = 1'b0;
+            if (!entry_follows[entry]) beats_in_flight -= entry_beats[entry];
+          end
         end
       end
       beat.ready <= random_below(100) < beat_ready_percent;
@@ -508,7 +732,8 @@ module tb_rob #(
       end
       if (counters.stall) stall_pulses++;
       if (counters.read_beat) read_beat_pulses++;
-      if (counters.cache_hit || counters.coalesced) $fatal(1, "cache counters driven");
+      if (counters.cache_hit) hit_row_pulses++;
+      if (counters.coalesced) follower_pulses++;
     end
   end
 
@@ -587,6 +812,34 @@ module tb_rob #(
     wait_cycles(2);
     while (row.valid || expected.size() != 0 || in_row || busy) @(negedge clk);
     wait_cycles(4);
+    if (pending_lines.size() != 0 || lookups.size() != 0) begin
+      $fatal(1, "%0d lines still pending and %0d lookups unanswered after the drain",
+             pending_lines.size(), lookups.size());
+    end
+  endtask
+
+  task automatic set_cache(bit enable, int unsigned hit, int unsigned reserve,
+                           int unsigned lookup_ready, int unsigned fill_ready, int unsigned follow,
+                           int unsigned stale);
+    cache_enable = enable;
+    hit_percent = hit;
+    reserve_percent = reserve;
+    lookup_ready_percent = lookup_ready;
+    fill_ready_percent = fill_ready;
+    follow_percent = follow;
+    stale_percent = stale;
+  endtask
+
+  task automatic check_counters();
+    if (follower_pulses != followers) begin
+      $fatal(1, "%0d coalesced pulses for %0d followers", follower_pulses, followers);
+    end
+    if (hit_row_pulses != hit_rows) begin
+      $fatal(1, "%0d cache hit pulses for %0d rows served by the cache", hit_row_pulses, hit_rows);
+    end
+    if (read_beat_pulses != read_beats) begin
+      $fatal(1, "%0d read beat pulses for %0d beats", read_beat_pulses, read_beats);
+    end
   endtask
 
   task automatic set_traffic(int unsigned latency_low, int unsigned latency_high,
@@ -615,6 +868,19 @@ module tb_rob #(
     end
     entries_in_flight = 0;
     beats_in_flight   = 0;
+    foreach (key_valid[e]) begin
+      key_valid[e] = 1'b0;
+      entry_released[e] = 1'b0;
+      follower_count[e] = 0;
+      entry_follows[e] = 1'b0;
+    end
+    recent_leaders.delete();
+    followers = 0;
+    follower_pulses = 0;
+    hit_rows = 0;
+    hit_row_pulses = 0;
+    read_beats = 0;
+    read_beat_pulses = 0;
     wait_cycles(cycles - 1);
     if (row.ready || beat.valid) $fatal(1, "ready or valid high in reset");
     reset_ending = 1'b1;
@@ -678,6 +944,8 @@ module tb_rob #(
     abort_period = 0;
     cycle = 0;
     last_progress = 0;
+    set_cache(1'b0, 0, 0, 100, 100, 0, 0);
+    foreach (hot_rows[i]) hot_rows[i] = random_base() | address_t'(4 * random_below(16));
     jobs.active = '1;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       jobs.job[slot] = '0;
@@ -702,6 +970,31 @@ module tb_rob #(
     wait_rows(ROWS / 4);
     drain();
     check_reports(1'b0);
+    check_counters();
+
+    // followers and cache lookups over a few hot rows, with aborts, error fills and a slow cache
+    set_cache(1'b1, 50, 70, 70, 60, 60, 60);
+    set_traffic(100, 300, 80, 80, 70, 90);
+    phase = PHASE_HOT;
+    wait_rows(ROWS / 4);
+    set_cache(1'b1, 80, 90, 100, 30, 70, 50);
+    set_traffic(0, 40, 100, 100, 100, 100);
+    wait_rows(ROWS / 4);
+    drain();
+    check_reports(1'b0);
+    check_counters();
+
+    // mixed rows with the cache on, every lookup missing and reserving
+    set_cache(1'b1, 0, 100, 100, 100, 20, 50);
+    set_traffic(0, 300, 90, 90, 80, 90);
+    phase = PHASE_MIX;
+    wait_rows(ROWS / 4);
+    set_cache(1'b1, 60, 50, 50, 50, 20, 50);
+    wait_rows(ROWS / 4);
+    drain();
+    check_reports(1'b0);
+    check_counters();
+    set_cache(1'b0, 0, 0, 100, 100, 0, 0);
 
     // sparse mixed rows, so the head often waits on its own reads
     set_traffic(0, 100, 100, 90, 100, 10);
@@ -724,13 +1017,18 @@ module tb_rob #(
 
     measure(PHASE_FOUR_BEATS, "four-beat rows", 0.95);
     measure(PHASE_SINGLE, "single-beat rows", 0.85);
+    set_cache(1'b1, 0, 100, 100, 100, 0, 0);
+    measure(PHASE_FOUR_BEATS, "four-beat rows, every beat missing and reserved", 0.95);
+    set_cache(1'b0, 0, 0, 100, 100, 0, 0);
 
-    // reset with reads in flight, then a row in the first cycle after reset
+    // reset with reads, lookups and fills in flight, then a row in the first cycle after reset
     abort_period = 4000;
     set_traffic(0, 300, 80, 80, 60, 100);
-    phase = PHASE_MIX;
+    set_cache(1'b1, 50, 70, 80, 50, 40, 20);
+    phase = PHASE_HOT;
     wait_rows(ROWS / 8);
     apply_reset(3);
+    set_cache(1'b0, 0, 0, 100, 100, 0, 0);
     if (!row.valid) $fatal(1, "no row offered in the first cycle after reset");
 
     // sparse rows at a 4 KB boundary, so the head often waits on the second burst of a row
@@ -742,15 +1040,27 @@ module tb_rob #(
     set_traffic(0, 40, 100, 100, 100, 100);
     phase = PHASE_MIX;
     wait_rows(ROWS / 8);
+    set_cache(1'b1, 40, 60, 90, 90, 30, 30);
+    wait_rows(ROWS / 8);
     drain();
     check_reports(1'b0);
+    check_counters();
 
     if (stall_pulses != stall_cycles) begin
       $fatal(1, "%0d stall pulses for %0d stalled cycles", stall_pulses, stall_cycles);
     end
-    if (read_beat_pulses != read_beats) begin
-      $fatal(1, "%0d read beat pulses for %0d beats", read_beat_pulses, read_beats);
+    if (followers == 0 || stale_offers == 0 || hit_rows == 0 || reservations == 0 ||
+        error_fills == 0 || orphan_followers == 0) begin
+      $fatal(
+          1,
+          "cases not reached: %0d followers, %0d stale matches, %0d hit rows, %0d fills, %0d with errors, %0d followers of discarded leaders",
+          followers, stale_offers, hit_rows, fills, error_fills, orphan_followers);
     end
+    $display("%0d lookups, %0d hit and %0d missed beats, %0d rows served by the cache",
+             lookups_sent, hit_beats, miss_beats, hit_rows);
+    $display("%0d reservations, %0d fills, %0d with errors, %0d followers, %0d stale matches",
+             reservations, fills, error_fills, followers, stale_offers);
+    $display("%0d followers of discarded leaders", orphan_followers);
     $display("%0d rows accepted, %0d released, %0d failed, %0d discarded, %0d quantized, %0d split",
              accepted_rows, released_rows, error_rows, discarded_rows, quantized_rows, split_rows);
     $display("%0d tails across two beats, %0d across a 4 KB boundary", straddled_tails, page_tails);
