@@ -112,6 +112,8 @@ module mk_emb
   mk_counter_if counters_port0 ();
   mk_counter_if counters_port1 ();
   mk_cache_control_if cache_control ();
+  mk_cache_if cache0 ();
+  mk_cache_if cache1 ();
   mk_bag_if bags0 ();
   mk_bag_if bags1 ();
   mk_drain_if drain0 ();
@@ -137,6 +139,7 @@ module mk_emb
   logic writer_busy;
   logic port0_busy;
   logic port1_busy;
+  logic cache_busy;
   logic [POWER_UNITS-1:0] unit_busy;
   logic [POWER_UNITS-1:0] unit_enable;
   logic doorbell_pending;
@@ -232,6 +235,7 @@ module mk_emb
       .axi(row_read0),
       .drain(drain0),
       .cache_control(cache_control),
+      .cache(cache0),
       .events(events_port0),
       .log(log_port0),
       .counters(counters_port0),
@@ -248,10 +252,22 @@ module mk_emb
       .axi(row_read1),
       .drain(drain1),
       .cache_control(cache_control),
+      .cache(cache1),
       .events(events_port1),
       .log(log_port1),
       .counters(counters_port1),
       .busy(port1_busy)
+  );
+
+  // hot-row cache
+  mk_row_cache row_cache (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clock_gating(clock_gating_enable),
+      .control(cache_control),
+      .port0(cache0),
+      .port1(cache1),
+      .busy(cache_busy)
   );
 
   // output writer
@@ -274,10 +290,10 @@ module mk_emb
   assign unit_busy[UNIT_PORT0] = port0_busy;
   assign unit_busy[UNIT_PORT1] = port1_busy;
   assign unit_busy[UNIT_WRITER] = writer_busy;
-  assign unit_busy[UNIT_CACHE] = 1'b0;
+  assign unit_busy[UNIT_CACHE] = cache_busy;
   assign doorbell_pending = ring.enable && ring.submit_tail != ring.submit_head;
   assign axi_outstanding = engine_outstanding | streamer_outstanding | ctl_outstanding
-      | writer_outstanding | port0_busy | port1_busy;
+      | writer_outstanding | port0_busy | port1_busy | cache_busy;
 
   mk_power_ctrl power_ctrl (
       .clk(clk),
@@ -296,9 +312,6 @@ module mk_emb
       .running(running),
       .apb_hold(apb_hold)
   );
-
-  // cache not yet built: no lookups, no ways change
-  assign cache_control.way_change_busy = 1'b0;
 
   // pins to interfaces
   assign m0_arid = row_read0.arid;
