@@ -154,18 +154,42 @@ Reorder buffer
 
 Each port has 256 entries and a 512-beat (32 KB) beat buffer. An entry is
 allocated, then complete once every beat has arrived, then released to unpack
-in issue order, and consumed once unpack has taken its last beat. Entries and
-beat space are freed in issue order after consumption. Rows that are not read
-(out of range under the zero rule, and the marker rows that close a bag after
-an abort) take an entry with no beats.
+in issue order, and consumed once unpack has taken its last beat. Each entry
+counts the beats still to arrive, whether they come from memory or from the
+cache. Entries and beat space are freed in issue order after consumption.
+Rows that are not read (out of range under the zero rule, and the marker rows
+that close a bag after an abort) take an entry with no beats.
 
-The tracker splits rows into bursts at 4 KB boundaries and sends each burst on
+A row offered with a window match is accepted as a follower only if its leader
+is allocated, is not released (also not in that cycle) and has the same tail
+kind (INT8, INT4 or none). A follower takes an entry but no beat space and no
+read. It copies its leader's beat count and base slot, is complete when its
+leader is, and reads its leader's beats, tail and error at release. The leader
+records its youngest follower, and its entry and beats are freed only after
+that follower is consumed. A leader of an aborted job still takes its
+responses, so its data stays in the beat buffer for a follower of another job.
+
+A row of a cacheable table, while the cache is enabled, goes into a 16-row
+lookup queue and is looked up one beat a cycle in allocation order. A lookup is
+raised only while fewer than eight are unanswered, so the eight-entry result
+queue always has room. Results come back in order. A hit's line is written into
+the beat buffer at its slot. Runs of consecutive missed beats of one row are
+pushed to the tracker as reads when a hit ends them or the row's last result
+arrives, and a missed beat that reserved a way keeps the way and line in a
+512-entry reservation table indexed by beat slot. Rows that are not looked up
+go to the tracker directly.
+
+The tracker splits reads into bursts at 4 KB boundaries and sends each burst on
 one of 16 AXI IDs, at most 16 outstanding per ID, with a FIFO of bursts per ID
-because AXI keeps order within an ID. An R beat is written at its burst's base
-slot plus the beats received so far. The scale and bias of a quantized row are
-captured at the beat-buffer write port into a per-entry side table, so unpack
-has them with the first beat. An error response marks the entry's row as
-failed.
+because AXI keeps order within an ID. R beats enter a two-beat buffer whose
+registered count alone drives ``rready``. The beat buffer has one write port,
+shared round-robin by R beats and hit data. An R beat is written at its burst's
+base slot plus the beats received so far, and waits for room in a four-entry
+fill queue. One cycle after a reserved beat is written, its fill (line, way,
+data and error) is pushed towards the cache. The scale and bias of a quantized
+row are captured at the write port from either source into a per-entry side
+table, so unpack has them with the first beat. An error response marks the
+entry's row as failed.
 
 Unpack and reduction
 ~~~~~~~~~~~~~~~~~~~~
