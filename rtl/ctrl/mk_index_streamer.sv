@@ -629,6 +629,8 @@ module mk_index_streamer
   assign log.entry = log_entry;
 
   // job events
+  localparam int unsigned EVENT_COUNT_WIDTH = events.COUNT_WIDTH;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.bags_sent <= '0;
@@ -638,12 +640,12 @@ module mk_index_streamer
       events.offset_error <= '0;
       events.array_error <= '0;
     end else begin
-      events.bags_sent <= bags_sent;
-      events.rows_flagged <= rows_flagged;
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-        events.index_error[slot]  <= range_valid && range_stop && range_slot == slot_t'(slot);
+        events.bags_sent[slot] <= EVENT_COUNT_WIDTH'(bags_sent[slot]);
+        events.rows_flagged[slot] <= EVENT_COUNT_WIDTH'(rows_flagged[slot]);
+        events.index_error[slot] <= range_valid && range_stop && range_slot == slot_t'(slot);
         events.offset_error[slot] <= scan_error && scan_error_slot == slot_t'(slot);
-        events.array_error[slot]  <= array_error && arrived_slot == slot_t'(slot);
+        events.array_error[slot] <= array_error && arrived_slot == slot_t'(slot);
       end
       events.stream_done <= retired;
     end

@@ -474,26 +474,39 @@ module mk_job_engine
   assign jobs.start_slot  = start_slot;
 
   // slot table
+  localparam int unsigned EVENT_COUNT_WIDTH = events_streamer.COUNT_WIDTH;
+
+  // in one cycle up to nine bags close (four discards a port and one from the output writer) and
+  // up to four rows are flagged (two from the streamer and one a port)
+  localparam int unsigned CLOSED_WIDTH = 4;
+  localparam int unsigned FLAGGED_WIDTH = 4;
+
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot
-    logic [3:0] bags_closed;
-    logic [3:0] rows_flagged;
+    logic [ CLOSED_WIDTH-1:0] bags_closed;
+    logic [FLAGGED_WIDTH-1:0] rows_flagged;
 
     assign slot_load[slot] = stage_start_job && free_slot == slot_t'(slot);
     assign slot_room[slot] = {1'b0, slot_job[slot].seq - ring.complete_head} < complete_size;
     assign slot_commit[slot] = slot_finished[slot] && (halted || slot_room[slot]);
     assign slot_release[slot] = slot_commit[slot];
-    assign bags_closed = 4'(events_port0.bags_discarded[slot])
-        + 4'(events_port1.bags_discarded[slot]) + 4'(events_writer.bags_discarded[slot])
-        + 4'(events_writer.bags_written[slot]);
-    assign rows_flagged = 4'(events_streamer.rows_flagged[slot])
-        + 4'(events_port0.rows_flagged[slot]) + 4'(events_port1.rows_flagged[slot]);
+    assign bags_closed = CLOSED_WIDTH'(events_port0.bags_discarded[slot])
+        + CLOSED_WIDTH'(events_port1.bags_discarded[slot])
+        + CLOSED_WIDTH'(events_writer.bags_discarded[slot])
+        + CLOSED_WIDTH'(events_writer.bags_written[slot]);
+    assign rows_flagged = FLAGGED_WIDTH'(events_streamer.rows_flagged[slot])
+        + FLAGGED_WIDTH'(events_port0.rows_flagged[slot])
+        + FLAGGED_WIDTH'(events_port1.rows_flagged[slot]);
 
-    mk_job_engine_slot accounting (
+    mk_job_engine_slot #(
+        .COUNT_WIDTH  (EVENT_COUNT_WIDTH),
+        .CLOSED_WIDTH (CLOSED_WIDTH),
+        .FLAGGED_WIDTH(FLAGGED_WIDTH)
+    ) accounting (
         .clk(clk),
         .rst_n(rst_n),
         .load(slot_load[slot]),
         .release_slot(slot_release[slot]),
-        .bags_sent(3'(events_streamer.bags_sent[slot])),
+        .bags_sent(events_streamer.bags_sent[slot]),
         .bags_closed(bags_closed),
         .bags_written(events_writer.bags_written[slot]),
         .rows_flagged(rows_flagged),

@@ -1,6 +1,10 @@
 module mk_job_engine_chk
   import mk_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_WIDTH   = 3,
+    parameter int unsigned CLOSED_WIDTH  = 4,
+    parameter int unsigned FLAGGED_WIDTH = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,6 +31,17 @@ module mk_job_engine_chk
     input logic [JOB_SLOTS-1:0] active,
     input logic [JOB_SLOTS-1:0] aborted,
     input job_t slot_job[JOB_SLOTS],
+    input logic [JOB_SLOTS-1:0] slot_load,
+
+    // job events
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] streamer_sent,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] streamer_flagged,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port0_discarded,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port0_flagged,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port1_discarded,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port1_flagged,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] writer_discarded,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] writer_written,
 
     // aborts and records
     input logic abort_valid,
@@ -112,6 +127,39 @@ module mk_job_engine_chk
     end
   end
 
+  // per-slot event sums fit the slot's adders, and no slot closes more bags than it was sent
+  localparam int unsigned SUM_WIDTH = COUNT_WIDTH + 3;
+  localparam int unsigned OPEN_WIDTH = BAG_NUMBER_WIDTH + 1;
+
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_events
+    logic [ SUM_WIDTH-1:0] closed;
+    logic [ SUM_WIDTH-1:0] flagged;
+    logic [OPEN_WIDTH-1:0] open_bags;
+
+    assign closed = SUM_WIDTH'(port0_discarded[slot]) + SUM_WIDTH'(port1_discarded[slot]) +
+        SUM_WIDTH'(writer_discarded[slot]) + SUM_WIDTH'(writer_written[slot]);
+    assign flagged = SUM_WIDTH'(streamer_flagged[slot]) + SUM_WIDTH'(port0_flagged[slot]) +
+        SUM_WIDTH'(port1_flagged[slot]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || slot_load[slot]) begin
+        open_bags <= '0;
+      end else begin
+        open_bags <= open_bags + OPEN_WIDTH'(streamer_sent[slot]) - OPEN_WIDTH'(closed);
+      end
+    end
+
+    closed_count_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) closed < SUM_WIDTH'(1 << CLOSED_WIDTH));
+
+    flagged_count_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) flagged < SUM_WIDTH'(1 << FLAGGED_WIDTH));
+
+    bags_closed_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !slot_load[slot]
+        |-> open_bags + OPEN_WIDTH'(streamer_sent[slot]) >= OPEN_WIDTH'(closed));
+  end
+
   // aborts
   abort_answer_requested :
   assert property (@(posedge clk) disable iff (!rst_n) abort_ready |-> abort_valid);
@@ -141,7 +189,11 @@ module mk_job_engine_chk
 
 endmodule
 
-bind mk_job_engine mk_job_engine_chk job_engine_chk (
+bind mk_job_engine mk_job_engine_chk #(
+    .COUNT_WIDTH  (EVENT_COUNT_WIDTH),
+    .CLOSED_WIDTH (CLOSED_WIDTH),
+    .FLAGGED_WIDTH(FLAGGED_WIDTH)
+) job_engine_chk (
     .clk(clk),
     .rst_n(rst_n),
     .arvalid(descriptor_read.arvalid),
@@ -164,6 +216,15 @@ bind mk_job_engine mk_job_engine_chk job_engine_chk (
     .active(jobs.active),
     .aborted(jobs.aborted),
     .slot_job(slot_job),
+    .slot_load(slot_load),
+    .streamer_sent(events_streamer.bags_sent),
+    .streamer_flagged(events_streamer.rows_flagged),
+    .port0_discarded(events_port0.bags_discarded),
+    .port0_flagged(events_port0.rows_flagged),
+    .port1_discarded(events_port1.bags_discarded),
+    .port1_flagged(events_port1.rows_flagged),
+    .writer_discarded(events_writer.bags_discarded),
+    .writer_written(events_writer.bags_written),
     .abort_valid(abort_request.valid),
     .abort_ready(abort_request.ready),
     .held_valid(held_valid),

@@ -1,6 +1,10 @@
 module mk_job_engine_slot
   import mk_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_WIDTH   = 3,
+    parameter int unsigned CLOSED_WIDTH  = 4,
+    parameter int unsigned FLAGGED_WIDTH = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,17 +13,17 @@ module mk_job_engine_slot
     input logic release_slot,
 
     // events of this slot
-    input logic [2:0] bags_sent,
-    input logic [3:0] bags_closed,
-    input logic [1:0] bags_written,
-    input logic [3:0] rows_flagged,
-    input logic       stream_done,
-    input logic       index_error,
-    input logic       read_error,
-    input logic       offset_error,
-    input logic       array_error,
-    input logic       write_error,
-    input logic       software_abort,
+    input logic [  COUNT_WIDTH-1:0] bags_sent,
+    input logic [ CLOSED_WIDTH-1:0] bags_closed,
+    input logic [  COUNT_WIDTH-1:0] bags_written,
+    input logic [FLAGGED_WIDTH-1:0] rows_flagged,
+    input logic                     stream_done,
+    input logic                     index_error,
+    input logic                     read_error,
+    input logic                     offset_error,
+    input logic                     array_error,
+    input logic                     write_error,
+    input logic                     software_abort,
 
     // state
     output logic    active,
@@ -30,13 +34,15 @@ module mk_job_engine_slot
     output logic [31:0] bags_written_count
 );
 
-  logic        [31:0] bags_open;
-  logic               stream_ended;
-  status_e            abort_cause;
-  status_e            new_cause;
-  logic               write_failed;
-  logic        [32:0] flagged_sum;
-  logic signed [ 4:0] bags_change;
+  localparam int unsigned CHANGE_WIDTH = (COUNT_WIDTH > CLOSED_WIDTH ? COUNT_WIDTH : CLOSED_WIDTH) + 1;
+
+  logic        [            31:0] bags_open;
+  logic                           stream_ended;
+  status_e                        abort_cause;
+  status_e                        new_cause;
+  logic                           write_failed;
+  logic        [            32:0] flagged_sum;
+  logic signed [CHANGE_WIDTH-1:0] bags_change;
 
   // first abort cause wins, simultaneous ones in a fixed order
   always_comb begin
@@ -49,7 +55,7 @@ module mk_job_engine_slot
   end
 
   assign flagged_sum = {1'b0, flagged_rows} + 33'(rows_flagged);
-  assign bags_change = signed'(5'(bags_sent)) - signed'(5'(bags_closed));
+  assign bags_change = signed'(CHANGE_WIDTH'(bags_sent)) - signed'(CHANGE_WIDTH'(bags_closed));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -274,9 +274,9 @@ module mk_out_writer_axi
     events.array_error = '0;
     if (response_pop) begin
       if (response_head.marker) begin
-        events.bags_discarded[response_head.slot] = 2'd1;
+        events.bags_discarded[response_head.slot] = 1;
       end else if (response_head.last) begin
-        events.bags_written[response_head.slot] = 2'd1;
+        events.bags_written[response_head.slot] = 1;
       end
       events.write_error[response_head.slot] = response_error;
     end

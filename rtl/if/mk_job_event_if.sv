@@ -1,11 +1,15 @@
 interface mk_job_event_if;
   import mk_pkg::*;
 
+  // a port adds the discards of its address generator and its reduction datapath, up to two
+  // each in one cycle, so a count must hold four
+  localparam int unsigned COUNT_WIDTH = 3;
+
   // per-slot increments and pulses, each source drives its own subset and zeros the rest
-  logic [JOB_SLOTS-1:0][1:0] bags_sent;
-  logic [JOB_SLOTS-1:0][1:0] bags_discarded;
-  logic [JOB_SLOTS-1:0][1:0] bags_written;
-  logic [JOB_SLOTS-1:0][1:0] rows_flagged;
+  logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] bags_sent;
+  logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] bags_discarded;
+  logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] bags_written;
+  logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] rows_flagged;
   logic [JOB_SLOTS-1:0] index_error;
   logic [JOB_SLOTS-1:0] read_error;
   logic [JOB_SLOTS-1:0] write_error;

@@ -1,24 +1,33 @@
 module mk_port_chk
   import mk_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [3:0][JOB_SLOTS-1:0][1:0] row_addr_counts,
-    input logic [3:0][JOB_SLOTS-1:0][1:0] rob_counts,
-    input logic [3:0][JOB_SLOTS-1:0][1:0] reduce_counts
+#(
+    parameter int unsigned COUNT_WIDTH = 3
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] row_addr_counts,
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] rob_counts,
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] reduce_counts,
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port_counts
 );
 
-  // bags sent, discarded, written and rows flagged must fit two bits once summed
+  localparam int unsigned SUM_WIDTH = COUNT_WIDTH + 2;
+  localparam logic [SUM_WIDTH-1:0] COUNT_MAX = SUM_WIDTH'((1 << COUNT_WIDTH) - 1);
+
+  // bags sent, discarded, written and rows flagged, summed without loss
   logic overflow;
+  logic mismatch;
 
   always_comb begin
     overflow = 1'b0;
+    mismatch = 1'b0;
     for (int field = 0; field < 4; field++) begin
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-        if (4'(row_addr_counts[field][slot]) + 4'(rob_counts[field][slot]) +
-            4'(reduce_counts[field][slot]) > 4'd3) begin
-          overflow = 1'b1;
-        end
+        logic [SUM_WIDTH-1:0] sum;
+        sum = SUM_WIDTH'(row_addr_counts[field][slot]) + SUM_WIDTH'(rob_counts[field][slot]) +
+            SUM_WIDTH'(reduce_counts[field][slot]);
+        if (sum > COUNT_MAX) overflow = 1'b1;
+        if (sum != SUM_WIDTH'(port_counts[field][slot])) mismatch = 1'b1;
       end
     end
   end
@@ -26,9 +35,14 @@ module mk_port_chk
   event_count_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow);
 
+  event_count_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) !mismatch);
+
 endmodule
 
-bind mk_port mk_port_chk u_mk_port_chk (
+bind mk_port mk_port_chk #(
+    .COUNT_WIDTH(events.COUNT_WIDTH)
+) u_mk_port_chk (
     .clk(clk),
     .rst_n(rst_n),
     .row_addr_counts({
@@ -48,5 +62,8 @@ bind mk_port mk_port_chk u_mk_port_chk (
       reduce_events.bags_written,
       reduce_events.bags_discarded,
       reduce_events.bags_sent
+    }),
+    .port_counts({
+      events.rows_flagged, events.bags_written, events.bags_discarded, events.bags_sent
     })
 );

@@ -198,7 +198,10 @@ module mk_reduce
   end
 
   // regions and drain order
+  localparam int unsigned EVENT_COUNT_WIDTH = events.COUNT_WIDTH;
+
   logic bags_busy;
+  logic [JOB_SLOTS-1:0][1:0] bags_discarded;
 
   mk_reduce_bags u_bags (
       .clk(clk),
@@ -220,9 +223,13 @@ module mk_reduce
       .read_issue(drain_read),
       .release_valid(release_valid),
       .release_bag(word_bag_q),
-      .bags_discarded(events.bags_discarded),
+      .bags_discarded(bags_discarded),
       .busy(bags_busy)
   );
+
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_discarded
+    assign events.bags_discarded[slot] = EVENT_COUNT_WIDTH'(bags_discarded[slot]);
+  end
 
   // other job events belong to other units
   assign events.bags_sent = '0;

@@ -582,7 +582,7 @@ module mk_rob #(
     end else begin
       events.rows_flagged <= '0;
       events.read_error   <= '0;
-      if (report && report_rule == RANGE_ZERO) events.rows_flagged[row_slot] <= 2'd1;
+      if (report && report_rule == RANGE_ZERO) events.rows_flagged[row_slot] <= 1;
       if (report && report_rule == RANGE_ABORT) events.read_error[row_slot] <= 1'b1;
       log.valid <= report;
     end

@@ -25,6 +25,9 @@ module mk_row_addr
   localparam int unsigned BAG_POINTER_WIDTH = BAG_INDEX_WIDTH + 1;
   localparam int unsigned ISSUE_INDEX_WIDTH = $clog2(ISSUE_SLOTS);
   localparam int unsigned QUEUED_WIDTH = $clog2(INDEX_RECORDS + 1);
+  // the reduction datapath reads a word again at least seven cycles after its last read
+  localparam int unsigned ROW_SPACING = 7;
+  localparam int unsigned SPACING_WIDTH = $clog2(ROW_SPACING);
 
   typedef logic [RECORD_POINTER_WIDTH-1:0] record_pointer_t;
   typedef logic [BAG_POINTER_WIDTH-1:0] bag_pointer_t;
@@ -65,6 +68,7 @@ module mk_row_addr
   record_pointer_t issue_stop[ISSUE_SLOTS];
   slot_t issue_slot[ISSUE_SLOTS];
   acc_word_t issue_bag[ISSUE_SLOTS];
+  logic [SPACING_WIDTH-1:0] issue_wait[ISSUE_SLOTS];
 
   // record intake
   record_pointer_t buffered;
@@ -224,7 +228,7 @@ module mk_row_addr
 
     assign issue_aborted[i] = jobs.aborted[issue_slot[i]];
     assign has_record = issue_pointer[i] != (issue_ended[i] ? issue_stop[i] : write_pointer);
-    assign eligible[i] = issue_valid[i] && (issue_aborted[i] || has_record);
+    assign eligible[i] = issue_valid[i] && (issue_aborted[i] || has_record && issue_wait[i] == '0);
   end
 
   always_comb begin
@@ -242,6 +246,25 @@ module mk_row_addr
   assign grant_marker = issue_aborted[grant];
   assign grant_next   = grant_pointer + 1'b1;
   assign grant_leave  = grant_marker || (issue_ended[grant] && grant_next == issue_stop[grant]);
+
+  // a bag's rows issue at least ROW_SPACING cycles apart, the distance at which the reduction
+  // datapath takes the same word again, because rows issued closer stall there and hold
+  // reorder-buffer entries that rows of other bags could use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ISSUE_SLOTS; i++) issue_wait[i] <= '0;
+    end else begin
+      for (int i = 0; i < ISSUE_SLOTS; i++) begin
+        if (grant_valid && grant == issue_index_t'(i)) begin
+          issue_wait[i] <= SPACING_WIDTH'(ROW_SPACING - 1);
+        end else if (slot_open && free_index == issue_index_t'(i)) begin
+          issue_wait[i] <= '0;
+        end else if (issue_wait[i] != '0) begin
+          issue_wait[i] <= issue_wait[i] - 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,14 +428,16 @@ module mk_row_addr
   assign bags.queued_rows = QUEUED_ROWS_WIDTH'(queued);
 
   // purged bags count as discarded once all their records are in and dropped
+  localparam int unsigned EVENT_COUNT_WIDTH = events.COUNT_WIDTH;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.bags_discarded <= '0;
     end else begin
       for (int s = 0; s < JOB_SLOTS; s++) begin
         events.bags_discarded[s] <=
-            2'(discard_empty && head.slot == slot_t'(s)) +
-            2'(retire && bag_purged[oldest] && bag_slot[oldest] == slot_t'(s));
+            EVENT_COUNT_WIDTH'(discard_empty && head.slot == slot_t'(s)) +
+            EVENT_COUNT_WIDTH'(retire && bag_purged[oldest] && bag_slot[oldest] == slot_t'(s));
       end
     end
   end

@@ -1,6 +1,7 @@
 module mk_row_addr_chk
   import mk_pkg::*;
 #(
+    parameter int unsigned COUNT_WIDTH = 3,
     localparam int unsigned RECORD_POINTER_WIDTH = $clog2(INDEX_RECORDS) + 1,
     localparam int unsigned BAG_POINTER_WIDTH = $clog2(BAG_QUEUE_DEPTH) + 1,
     localparam int unsigned KEY_WIDTH = ADDR_WIDTH + ROW_BYTES_WIDTH + $bits(row_format_e)
@@ -30,7 +31,7 @@ module mk_row_addr_chk
     input logic [WINDOW_ENTRIES-1:0] select_match,
     input logic select_ahead,
     input logic allocate_match,
-    input logic [JOB_SLOTS-1:0][1:0] bags_discarded,
+    input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] bags_discarded,
     input logic [RECORD_POINTER_WIDTH-1:0] buffered,
     input logic [BAG_POINTER_WIDTH-1:0] bags_held,
     input logic [BAG_POINTER_WIDTH-1:0] bag_write,
@@ -173,8 +174,8 @@ module mk_row_addr_chk
 
   discard_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bags_discarded[0] != 2'd3 && bags_discarded[1] != 2'd3 &&
-      bags_discarded[2] != 2'd3 && bags_discarded[3] != 2'd3);
+      bags_discarded[0] <= COUNT_WIDTH'(2) && bags_discarded[1] <= COUNT_WIDTH'(2) &&
+      bags_discarded[2] <= COUNT_WIDTH'(2) && bags_discarded[3] <= COUNT_WIDTH'(2));
 
   // a slot leaves with its last record, so it never sits at its bag's stop
   for (genvar i = 0; i < ISSUE_SLOTS; i++) begin : g_slot
@@ -200,7 +201,9 @@ module mk_row_addr_chk
 
 endmodule
 
-bind mk_row_addr mk_row_addr_chk u_mk_row_addr_chk (
+bind mk_row_addr mk_row_addr_chk #(
+    .COUNT_WIDTH(events.COUNT_WIDTH)
+) u_mk_row_addr_chk (
     .clk(clk),
     .rst_n(rst_n),
     .header_valid(bags.header_valid),

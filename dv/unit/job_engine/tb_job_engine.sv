@@ -678,7 +678,7 @@ module tb_job_engine;
           count = sim[slot].bags - sim[slot].sent >= 2 && $urandom_range(
               1
           ) == 1 ? 2 : 1;
-          events_streamer.bags_sent[slot] = 2'(count);
+          events_streamer.bags_sent[slot] = 3'(count);
           sim[slot].sent += count;
           sim[slot].open += count;
         end
@@ -687,10 +687,10 @@ module tb_job_engine;
           automatic int count = sim[slot].open >= 3 ? $urandom_range(3, 1) : 1;
           automatic int source = $urandom_range(2);
           if (stopped && $urandom_range(3) != 0) begin
-            if (source == 0) events_port0.bags_discarded[slot] = 2'(count);
-            else events_port1.bags_discarded[slot] = 2'(count);
+            if (source == 0) events_port0.bags_discarded[slot] = 3'(count);
+            else events_port1.bags_discarded[slot] = 3'(count);
           end else begin
-            events_writer.bags_written[slot] = 2'(count);
+            events_writer.bags_written[slot] = 3'(count);
             job_info[seq].written += count;
             if ($urandom_range(99) < write_error_chance) begin
               events_writer.write_error[slot] = 1'b1;
@@ -705,9 +705,9 @@ module tb_job_engine;
           case ($urandom_range(
               2
           ))
-            0: events_streamer.rows_flagged[slot] = 2'(count);
-            1: events_port0.rows_flagged[slot] = 2'(count);
-            default: events_port1.rows_flagged[slot] = 2'(count);
+            0: events_streamer.rows_flagged[slot] = 3'(count);
+            1: events_port0.rows_flagged[slot] = 3'(count);
+            default: events_port1.rows_flagged[slot] = 3'(count);
           endcase
           job_info[seq].flagged += count;
         end

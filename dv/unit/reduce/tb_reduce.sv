@@ -188,7 +188,7 @@ module tb_reduce;
   lane_data_t sampled_word;
   lane_data_t sampled_twin_word;
   logic sampled_word_last;
-  logic [JOB_SLOTS-1:0][1:0] sampled_discarded;
+  logic [JOB_SLOTS-1:0][2:0] sampled_discarded;
   logic sampled_busy;
   logic header_pending;
   int header_seen_cycle;
