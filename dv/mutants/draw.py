@@ -11,7 +11,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "mutants.tsv"
 RANDOM_SOURCE = HERE / "random_source"
-FOLDERS = ("rtl/port", "rtl/ctrl", "rtl/fp", "rtl/lib")
+FOLDERS = ("rtl/port", "rtl/ctrl", "rtl/fp", "rtl/lib", "rtl/cache")
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
 CONTROL_LINES = 15
@@ -28,6 +28,7 @@ UNITS = (
     ("mk_fp_round*", "fp_fma", "fp_fma"),
     ("mk_fp_*", "fp_misc", "fp_misc"),
     ("mk_rob*", "rob", "rob"),
+    ("mk_row_cache*", "row_cache", "row_cache"),
     ("mk_reduce*", "reduce", "reduce"),
     ("mk_row_addr*", "row_addr", "row_addr"),
     ("mk_unpack*", "unpack", "unpack"),
@@ -478,11 +479,16 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the lines for one-line RTL mutants.")
     parser.add_argument("--append", type=int, default=0,
                         help="add this many rows to an existing table, half of each kind")
+    parser.add_argument("--files", nargs="+", default=[], metavar="PATTERN",
+                        help="draw only from files whose path matches one of these patterns")
     parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
     args = parser.parse_args()
 
     pool = []
     for path in unit_files():
+        relative = path.relative_to(ROOT).as_posix()
+        if args.files and not any(fnmatch.fnmatchcase(relative, pattern) for pattern in args.files):
+            continue
         unit, test = unit_of(path)
         for entry in candidates(path):
             entry["unit"], entry["test"] = unit, test
