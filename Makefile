@@ -92,3 +92,4 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/tb/Makefile.inc
+-include syn/power.mk

@@ -269,11 +269,116 @@ empty bag is written as zeros without an accumulator read.
 Power
 -----
 
+Clocks are gated for whole units at the top and for lane groups inside unpack
+and the reduction datapath, and the RAM wrappers enable their macros only on
+an access. Every gate is an ``mk_clock_gate``, which holds a latch-based
+integrated clock gate (``ICGx1_ASAP7_75t_R`` with ``MK_ASAP7`` defined).
+
+Unit clocks
+~~~~~~~~~~~
+
+``mk_emb`` has one clock gate per unit, each enabled by the power controller.
+The register block and the power controller run on ``clk``, so with every
+unit idle only they are clocked. The doorbell comparison at the top, which
+wakes the job engine, stands in for the job engine's idle logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gated clock
+     - Units
+     - Enable
+   * - ``engine_clk``
+     - ``mk_job_engine``
+     - ``unit_enable[UNIT_JOB_ENGINE]``
+   * - ``streamer_clk``
+     - ``mk_index_streamer``
+     - ``unit_enable[UNIT_STREAMER]``
+   * - ``port0_clk``, ``port1_clk``
+     - ``mk_port`` (address generator, reorder buffer, unpack, reduction)
+     - ``unit_enable[UNIT_PORT0]``, ``unit_enable[UNIT_PORT1]``
+   * - ``writer_clk``
+     - ``mk_out_writer``
+     - ``unit_enable[UNIT_WRITER]``
+   * - ``control_clk``
+     - ``mk_ctl_axi``
+     - Any of the engine, streamer and writer enables, a transaction
+       outstanding or a request waiting on the control manager.
+
+A unit's enable is high while ``CLOCK_GATING`` is 0, while ``rst_n`` is low,
+while the unit is busy or woken, and for 16 cycles after that. Reset opens
+every gate because every register resets synchronously. Busy covers the unit's
+own state, including every AXI transaction it has outstanding, so a response
+never arrives at a stopped unit. The hold lets registered pulses and
+handshakes of the last busy cycle settle before the clock stops.
+
+The wake-up rule is that a valid input enters the enable of the unit that
+takes it in the cycle it is raised, without a register. The gate's latch is
+open during the low phase, so the unit is clocked at the edge that completes
+the transfer. The wake terms therefore reach the gate enables combinationally,
+and the paths from the streamer's bag valids, the engine's ``start_valid`` and
+the ports' drain valids into the clock gates must meet the clock period. The
+wake terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Woken by
+   * - Job engine
+     - Its busy flag, which is itself combinational in a posted descriptor,
+       a ring enable change and an abort request from the register block.
+   * - Index streamer
+     - ``start_valid`` of a job from the job engine.
+   * - Port
+     - A bag header or index record from the streamer, and
+       ``CACHE_INVALIDATE``.
+   * - Output writer
+     - A closed bag from either port.
+
+A new unit follows the same pattern: a clock gate fed by its
+``unit_enable`` bit, its busy flag in ``unit_busy`` and the valid of every
+input from another clock in ``unit_wake``.
+
+``mk_emb_power_chk`` asserts the rule at the top. No valid input, no pending
+response (counted at the pins, independently of the units) and no event
+reaches a unit whose enable is low, and a unit whose enable is low drives no
+valid, event, log entry or counter pulse, because a stopped register would
+repeat it.
+
+Every transfer between a gated unit and ``clk`` or another gated unit happens
+at one edge of the root clock, so the gated clocks must be derived in the
+same simulation step as ``clk``. Verilator 5.052 does this for one gate and for
+two gates in series (unit gate, then lane-group gate), which the clock-gate
+testbench checks, and the top-level tests run with gating on, its reset value.
+
+Lane groups and RAMs
+~~~~~~~~~~~~~~~~~~~~
+
+Unpack has two gated clocks per lane group, one for the float path and one for
+the dequantize path, and the reduction datapath one per lane group. A clock
+ticks only while a step that uses the group is in its pipeline, so an FP32
+step clocks two of the eight groups and an INT8 step all eight. Operand
+registers of an idle group hold their value.
+
+The RAM wrappers enable a macro only for a read or a write, and only the
+macros of the addressed bank. Callers enable a read only for an access (a beat
+released to unpack, a tail or row record taken with it, an index record or
+bag header popped, an accumulator step or drain, a table snapshot or table
+register access) and a write only with a nonzero mask. The accumulator is
+tiled by lane group, so a step reads and writes only the tiles of its groups.
+A drain reads the whole word across the eight tiles, including groups beyond
+the bag's dimension.
+
+Q-Channel
+~~~~~~~~~
+
 The power controller runs the Q-Channel handshake and accepts a quiescence
 request only with no job in a slot, nothing outstanding on any manager, no
 posted descriptor and ``psel`` low. ``qactive`` is driven from ``psel`` without
-a register, so an APB access raises it while the clock is stopped. Unit clock
-enables follow each unit's busy flag with a hold of 16 idle cycles.
+a register, so an APB access raises it while the clock is stopped. While the
+block is stopped the unit enables are held high, because the clock itself is
+stopped by the power controller outside the block.
 
 Budgets
 -------

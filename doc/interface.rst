@@ -913,10 +913,39 @@ further write to ``WAY_ENABLE`` while busy completes with ``pslverr``.
 Power
 -----
 
-With ``CLOCK_GATING`` set, the clock of a unit with no work is stopped, and
-lane groups and memories are enabled only when used. Gating never changes a
-result or a cycle of the port protocols as seen by a subordinate, apart from
-power.
+With ``CLOCK_GATING`` set (its reset value), the clock of a unit with no work
+is stopped 16 cycles after its last busy cycle and restarted in the cycle that
+work arrives. Lane groups and memories are enabled only when used. Gating
+never changes a result, a register value or a cycle of the port protocols, so
+every test gives the same outputs with ``CLOCK_GATING`` 0 and 1. Writing 0 to
+``CLOCK_GATING`` keeps every unit clock running, for debug.
+
+``POWER_STATUS`` bits [13:8] show the unit clock enables of the last cycle,
+one bit per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Unit
+   * - 8
+     - Job engine (the control manager also runs while any of bits 8, 9 and
+       12 is set)
+   * - 9
+     - Index streamer
+   * - 10
+     - Port 0
+   * - 11
+     - Port 1
+   * - 12
+     - Output writer
+   * - 13
+     - Hot-row cache
+
+An idle block with ``CLOCK_GATING`` set reads 0 in bits [13:8] once 16 cycles
+have passed since its last work, and an APB access does not wake a unit by
+itself. In the Stopped state of the Q-Channel every bit reads 1, because the
+power controller outside the block stops ``clk``.
 
 Ordering between requests
 -------------------------

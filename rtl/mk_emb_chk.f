@@ -9,7 +9,9 @@ rtl/ctrl/mk_power_ctrl_chk.sv
 rtl/ctrl/mk_regs_chk.sv
 rtl/lib/mk_clock_gate_chk.sv
 rtl/lib/mk_ram_1r1w_chk.sv
+rtl/lib/mk_ram_1r1w_bank_chk.sv
 rtl/lib/mk_ram_1rw_chk.sv
+rtl/lib/mk_ram_1rw_bank_chk.sv
 rtl/port/mk_port_chk.sv
 rtl/port/mk_reduce_chk.sv
 rtl/port/mk_rob_chk.sv
@@ -17,3 +19,4 @@ rtl/port/mk_rob_tracker_chk.sv
 rtl/port/mk_row_addr_chk.sv
 rtl/port/mk_unpack_chk.sv
 rtl/cache/mk_row_cache_chk.sv
+rtl/top/mk_emb_power_chk.sv

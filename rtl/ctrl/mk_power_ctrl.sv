@@ -13,6 +13,7 @@ module mk_power_ctrl
     // activity
     input logic                   psel,
     input logic [POWER_UNITS-1:0] unit_busy,
+    input logic [POWER_UNITS-1:0] unit_wake,
     input logic                   jobs_active,
     input logic                   axi_outstanding,
     input logic                   doorbell_pending,
@@ -107,19 +108,25 @@ module mk_power_ctrl
   assign running  = state != Q_STOPPED;
   assign apb_hold = state == Q_STOPPED;
 
-  // unit clock enables with idle hysteresis
+  // Unit clock enables with idle hysteresis. The wake terms are the valid inputs of a unit, so they
+  // enter the enable without a register and the unit is clocked at the edge that takes the transfer.
+  // Reset opens every gate, because the unit registers reset synchronously.
   for (genvar unit = 0; unit < POWER_UNITS; unit++) begin : g_unit
+    logic active;
+
+    assign active = unit_busy[unit] || unit_wake[unit];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         idle_count[unit] <= '0;
-      end else if (unit_busy[unit] || !running) begin
+      end else if (active || !running) begin
         idle_count[unit] <= '0;
       end else if (idle_count[unit] != IDLE_HOLD_CYCLES[$bits(idle_count[unit])-1:0]) begin
         idle_count[unit] <= idle_count[unit] + 1'b1;
       end
     end
 
-    assign unit_enable[unit] = !clock_gating_enable || unit_busy[unit]
+    assign unit_enable[unit] = !rst_n || !clock_gating_enable || active
         || idle_count[unit] != IDLE_HOLD_CYCLES[$bits(
         idle_count[unit]
     )-1:0];

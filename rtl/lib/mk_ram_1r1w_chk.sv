@@ -1,12 +1,14 @@
 module mk_ram_1r1w_chk #(
     parameter int unsigned DEPTH = 64,
+    parameter int unsigned MASK_WIDTH = 64,
     localparam int unsigned ADDRESS_WIDTH = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input logic                     clk,
     input logic                     read_enable,
     input logic [ADDRESS_WIDTH-1:0] read_address,
     input logic                     write_enable,
-    input logic [ADDRESS_WIDTH-1:0] write_address
+    input logic [ADDRESS_WIDTH-1:0] write_address,
+    input logic [   MASK_WIDTH-1:0] write_mask
 );
 
   // the first edge samples state from before reset
@@ -26,14 +28,20 @@ module mk_ram_1r1w_chk #(
   write_address_range :
   assert property (@(posedge clk) disable iff (!armed) write_enable |-> 32'(write_address) < DEPTH);
 
+  // a write that changes no bit is no access, so it must not enable the macros
+  write_with_mask :
+  assert property (@(posedge clk) disable iff (!armed) write_enable |-> write_mask != '0);
+
 endmodule
 
 bind mk_ram_1r1w mk_ram_1r1w_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .MASK_WIDTH(MASK_WIDTH)
 ) u_mk_ram_1r1w_chk (
     .clk(clk),
     .read_enable(read_enable),
     .read_address(read_address),
     .write_enable(write_enable),
-    .write_address(write_address)
+    .write_address(write_address),
+    .write_mask(write_mask)
 );

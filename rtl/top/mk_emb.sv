@@ -141,9 +141,69 @@ module mk_emb
   logic port1_busy;
   logic cache_busy;
   logic [POWER_UNITS-1:0] unit_busy;
+  logic [POWER_UNITS-1:0] unit_wake;
   logic [POWER_UNITS-1:0] unit_enable;
+  logic control_enable;
   logic doorbell_pending;
   logic axi_outstanding;
+
+  // unit clocks
+  logic engine_clk;
+  logic streamer_clk;
+  logic control_clk;
+  logic port0_clk;
+  logic port1_clk;
+  logic writer_clk;
+  logic cache_clk;
+
+  mk_clock_gate engine_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_JOB_ENGINE]),
+      .test_enable(1'b0),
+      .gated_clk(engine_clk)
+  );
+
+  mk_clock_gate streamer_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_STREAMER]),
+      .test_enable(1'b0),
+      .gated_clk(streamer_clk)
+  );
+
+  mk_clock_gate control_gate (
+      .clk(clk),
+      .enable(control_enable),
+      .test_enable(1'b0),
+      .gated_clk(control_clk)
+  );
+
+  mk_clock_gate port0_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_PORT0]),
+      .test_enable(1'b0),
+      .gated_clk(port0_clk)
+  );
+
+  mk_clock_gate port1_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_PORT1]),
+      .test_enable(1'b0),
+      .gated_clk(port1_clk)
+  );
+
+  mk_clock_gate writer_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_WRITER]),
+      .test_enable(1'b0),
+      .gated_clk(writer_clk)
+  );
+
+  mk_clock_gate cache_gate (
+      .clk(clk),
+      .enable(unit_enable[UNIT_CACHE]),
+      .test_enable(1'b0),
+      .gated_clk(cache_clk)
+  );
 
   // register block
   mk_regs regs (
@@ -179,7 +239,7 @@ module mk_emb
 
   // job engine
   mk_job_engine job_engine (
-      .clk(clk),
+      .clk(engine_clk),
       .rst_n(rst_n),
       .running(running),
       .ring(ring),
@@ -199,7 +259,7 @@ module mk_emb
 
   // index streamer
   mk_index_streamer index_streamer (
-      .clk(clk),
+      .clk(streamer_clk),
       .rst_n(rst_n),
       .jobs(jobs),
       .array_read(array_read),
@@ -213,7 +273,7 @@ module mk_emb
 
   // control manager
   mk_ctl_axi ctl_axi (
-      .clk(clk),
+      .clk(control_clk),
       .rst_n(rst_n),
       .descriptor_read(descriptor_read),
       .array_read(array_read),
@@ -228,7 +288,7 @@ module mk_emb
   mk_port #(
       .PORT_INDEX(0)
   ) port0 (
-      .clk(clk),
+      .clk(port0_clk),
       .rst_n(rst_n),
       .bags(bags0),
       .jobs(jobs),
@@ -245,7 +305,7 @@ module mk_emb
   mk_port #(
       .PORT_INDEX(1)
   ) port1 (
-      .clk(clk),
+      .clk(port1_clk),
       .rst_n(rst_n),
       .bags(bags1),
       .jobs(jobs),
@@ -261,7 +321,7 @@ module mk_emb
 
   // hot-row cache
   mk_row_cache row_cache (
-      .clk(clk),
+      .clk(cache_clk),
       .rst_n(rst_n),
       .clock_gating(clock_gating_enable),
       .control(cache_control),
@@ -272,7 +332,7 @@ module mk_emb
 
   // output writer
   mk_out_writer out_writer (
-      .clk(clk),
+      .clk(writer_clk),
       .rst_n(rst_n),
       .drain0(drain0),
       .drain1(drain1),
@@ -286,11 +346,27 @@ module mk_emb
 
   // power controller
   assign unit_busy[UNIT_JOB_ENGINE] = engine_busy;
-  assign unit_busy[UNIT_STREAMER] = streamer_busy;
+  assign unit_busy[UNIT_STREAMER] = streamer_busy || streamer_outstanding;
   assign unit_busy[UNIT_PORT0] = port0_busy;
   assign unit_busy[UNIT_PORT1] = port1_busy;
   assign unit_busy[UNIT_WRITER] = writer_busy;
   assign unit_busy[UNIT_CACHE] = cache_busy;
+
+  // valid inputs that wake a unit in the cycle they arrive
+  assign unit_wake[UNIT_JOB_ENGINE] = 1'b0;
+  assign unit_wake[UNIT_STREAMER] = jobs.start_valid;
+  assign unit_wake[UNIT_PORT0] = bags0.header_valid || bags0.record_valid != '0
+      || cache_control.invalidate;
+  assign unit_wake[UNIT_PORT1] = bags1.header_valid || bags1.record_valid != '0
+      || cache_control.invalidate;
+  assign unit_wake[UNIT_WRITER] = drain0.bag_valid || drain1.bag_valid;
+  assign unit_wake[UNIT_CACHE] = cache0.lookup_valid || cache1.lookup_valid || cache0.fill_valid
+      || cache1.fill_valid || cache_control.invalidate;
+
+  // the control manager runs while any of its clients runs or a response is due
+  assign control_enable = unit_enable[UNIT_JOB_ENGINE] || unit_enable[UNIT_STREAMER]
+      || unit_enable[UNIT_WRITER] || ctl_outstanding || ctl_read.arvalid || ctl_write.awvalid
+      || ctl_write.wvalid;
   assign doorbell_pending = ring.enable && ring.submit_tail != ring.submit_head;
   assign axi_outstanding = engine_outstanding | streamer_outstanding | ctl_outstanding
       | writer_outstanding | port0_busy | port1_busy | cache_busy;
@@ -304,6 +380,7 @@ module mk_emb
       .qactive(qactive),
       .psel(psel),
       .unit_busy(unit_busy),
+      .unit_wake(unit_wake),
       .jobs_active(|jobs.active),
       .axi_outstanding(axi_outstanding),
       .doorbell_pending(doorbell_pending),

@@ -52,11 +52,11 @@ module ram_1r1w_test #(
         3
     ))
       0: return '1;
-      1: return '0;
+      1: return ~(MASK_WIDTH'(1) << $urandom_range(MASK_WIDTH - 1)) | MASK_WIDTH'(MASK_WIDTH == 1);
       2: return MASK_WIDTH'(1) << $urandom_range(MASK_WIDTH - 1);
       default: begin
         for (int i = 0; i < MASK_WIDTH; i += 32) mask = (mask << 32) | MASK_WIDTH'($urandom);
-        return mask;
+        return mask != '0 ? mask : '1;
       end
     endcase
   endfunction

@@ -1,0 +1,25 @@
+rtl/pkg/mk_pkg.sv
+rtl/pkg/mk_fp_pkg.sv
+rtl/if/mk_beat_if.sv
+rtl/if/mk_job_if.sv
+rtl/if/mk_step_if.sv
+rtl/if/mk_open_if.sv
+rtl/if/mk_drain_if.sv
+rtl/if/mk_job_event_if.sv
+rtl/lib/mk_ram_1r1w.sv
+rtl/lib/mk_ram_1r1w_chk.sv
+rtl/lib/mk_clock_gate.sv
+rtl/lib/mk_clock_gate_chk.sv
+rtl/fp/mk_fp_lzc.sv
+rtl/fp/mk_fp_align.sv
+rtl/fp/mk_fp_round.sv
+rtl/fp/mk_fp_widen.sv
+rtl/fp/mk_fp_dequant.sv
+rtl/fp/mk_fp_fma.sv
+rtl/fp/mk_fp_max.sv
+rtl/port/mk_unpack.sv
+rtl/port/mk_unpack_chk.sv
+rtl/port/mk_reduce_group.sv
+rtl/port/mk_reduce_bags.sv
+rtl/port/mk_reduce.sv
+rtl/port/mk_reduce_chk.sv

@@ -1,0 +1,31 @@
+module mk_ram_1rw_bank_chk #(
+    parameter int unsigned BANKS = 1
+) (
+    input logic             clk,
+    input logic             enable,
+    input logic [BANKS-1:0] bank_enable
+);
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
+  bank_only_on_access :
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
+      bank_enable
+  ) && (bank_enable != '0) == enable);
+
+endmodule
+
+// the banks exist only in the macro build
+`ifdef MK_ASAP7
+bind mk_ram_1rw mk_ram_1rw_bank_chk #(
+    .BANKS(BANKS)
+) u_mk_ram_1rw_bank_chk (
+    .clk(clk),
+    .enable(enable),
+    .bank_enable(bank_enable)
+);
+`endif
