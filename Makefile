@@ -17,14 +17,11 @@ ELAB_CHECKS := hierarchy -check; proc; \
 	select -assert-none t:$$*latch* A:src=*mk_clock_gate.sv:* %d; \
 	flatten; check -assert
 
-FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(BUILD))/flow
-
 # each build of each top is one job, so that lint and elab run in parallel
 LINT_JOBS := $(foreach top,$(TOPS),$(foreach build,design simulation asap7,lint/$(top)/$(build)))
 ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top)/$(build)))
 
-.PHONY: ci checks lint elab test mutants model formal synth pnr clean
+.PHONY: ci checks lint elab test mutants model formal clean
 
 # One make runs every check, and the test and mutant runners take their processes from its
 # jobserver, so lint, elab and every Verilator build share the JOBS slots. The runners start
@@ -82,14 +79,9 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/rob_tags formal/rob/rob_tags.sby
 
-synth:
-	$(FLOW) synth
-
-pnr:
-	$(FLOW)
-
 clean:
 	rm -rf $(BUILD)
 
 -include dv/tb/Makefile.inc
+include syn/syn.mk
 -include syn/power.mk

@@ -11,8 +11,24 @@ export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(MK_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-# fsm extraction crashes Yosys (signal 11) on this design, and the state encodings are kept as written
-export SYNTH_ARGS = -noabc -nofsm
+export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(MK_ROOT)/syn/canonicalize.tcl
+
+# Each unique module is mapped once and instantiated by reference. ABC on the flattened design
+# (128 FMA lanes, 128 dequantize lanes) ran for more than 27 minutes without finishing.
+export SYNTH_HIERARCHICAL = 1
+
+# modules below about 1,000 NAND2 equivalents are flattened into their parent, so that small
+# helpers (leading-zero counters, rounders) are optimized with their surroundings
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+
+# ABC's speed script repeats choice-based resynthesis (&synch2) five times per module, which took
+# about 18 minutes on the job engine alone. The area script computes choices once, maps with a
+# delay bound and still sizes the gates for delay.
+export ABC_AREA = 1
+
+# the platform maps extracted adders onto FAx1, a slow cell with one drive strength, so adders
+# are left to the Kogge-Stone map and ABC
 export ADDER_MAP_FILE :=
 
 # the read tracker's burst table (16 IDs x 16 bursts x 38 bits) is a flop table read in the
@@ -24,12 +40,16 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MK_MACROS),$(FLOW_HOME)/platforms/asa
 export ADDITIONAL_LIBS = $(foreach macro,$(MK_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# sign-off at the slow corner, hold checked at the fast corner
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# layout
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-export NUM_CORES ?= $(shell nproc)
+
+# the machine is shared by several builds
+export NUM_CORES ?= 3

@@ -1,10 +1,11 @@
 current_design $::env(DESIGN_NAME)
 
-set clock_period 2500
-set io_max [expr {$clock_period * 0.3}]
-set io_min [expr {$clock_period * 0.02}]
+# the flow reads the clock period for ABC from the clk_period line
+set clk_period 2500
+set io_max [expr {$clk_period * 0.3}]
+set io_min [expr {$clk_period * 0.02}]
 
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
@@ -16,4 +17,11 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 set async_inputs [get_ports -quiet qreqn]
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
+}
+
+# The reset net has no buffer tree before placement, so its ideal-wire fanout of every control
+# flop would dominate the report. The timing step sets mk_before_placement to leave rst_n
+# untimed, and the layout stages, which buffer it, time it like any other input.
+if {[info exists ::mk_before_placement] && $::mk_before_placement} {
+  set_false_path -from [get_ports rst_n]
 }

@@ -29,6 +29,12 @@ module mk_ctl_axi_chk
     input logic           bready,
     input axi_id_t        bid,
 
+    // slice heads
+    input logic    r_head_valid,
+    input axi_id_t r_head_id,
+    input logic    b_head_valid,
+    input axi_id_t b_head_id,
+
     // clients
     input logic descriptor_arvalid,
     input logic descriptor_arready,
@@ -49,6 +55,8 @@ module mk_ctl_axi_chk
 
     // state
     input logic                         w_from_output,
+    input logic                         w_accept,
+    input logic                         w_last,
     input logic [ORDER_POINTER_WIDTH:0] order_count,
     input logic [      COUNT_WIDTH-1:0] reads_open,
     input logic [      COUNT_WIDTH-1:0] writes_open,
@@ -85,6 +93,12 @@ module mk_ctl_axi_chk
       awlen
   ));
 
+  write_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      wvalid && !wready |=> wvalid && $stable(
+      wlast
+  ));
+
   idle_in_reset :
   assert property (@(posedge clk) disable iff (!armed)
       !rst_n |-> !arvalid && !rready && !awvalid && !wvalid && !bready);
@@ -111,8 +125,12 @@ module mk_ctl_axi_chk
   // routing by id
   read_data_routed :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      rvalid |-> (rid == CTL_ID_DESCRIPTOR ? descriptor_rvalid && !array_rvalid :
+      r_head_valid |-> (r_head_id == CTL_ID_DESCRIPTOR ? descriptor_rvalid && !array_rvalid :
       array_rvalid && !descriptor_rvalid));
+
+  read_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !r_head_valid |-> !descriptor_rvalid && !array_rvalid);
 
   read_id_known :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -121,8 +139,12 @@ module mk_ctl_axi_chk
 
   write_response_routed :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      bvalid |-> (bid == CTL_ID_COMPLETION ? completion_bvalid && !output_bvalid :
+      b_head_valid |-> (b_head_id == CTL_ID_COMPLETION ? completion_bvalid && !output_bvalid :
       output_bvalid && !completion_bvalid));
+
+  write_response_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !b_head_valid |-> !completion_bvalid && !output_bvalid);
 
   write_id_known :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -131,7 +153,7 @@ module mk_ctl_axi_chk
   // write data locked to the burst at the head of the order
   write_data_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      wvalid |-> order_count != '0 && (w_from_output ? output_wvalid : completion_wvalid));
+      w_accept |-> order_count != '0 && (w_from_output ? output_wvalid : completion_wvalid));
 
   write_data_locked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -140,7 +162,7 @@ module mk_ctl_axi_chk
 
   write_burst_holds_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      wvalid && wready && !wlast |=> $stable(
+      w_accept && !w_last |=> $stable(
       w_from_output
   ));
 
@@ -196,7 +218,13 @@ bind mk_ctl_axi mk_ctl_axi_chk #(
     .output_wready(output_write.wready),
     .completion_bvalid(completion_write.bvalid),
     .output_bvalid(output_write.bvalid),
+    .r_head_valid(r_head_valid),
+    .r_head_id(r_head.id),
+    .b_head_valid(b_head_valid),
+    .b_head_id(b_head.id),
     .w_from_output(w_from_output),
+    .w_accept(w_accept),
+    .w_last(w_beat.last),
     .order_count(order_count),
     .reads_open(reads_open),
     .writes_open(writes_open),

@@ -1,0 +1,39 @@
+BUILD ?= build/ci
+
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_WORK = $(abspath $(BUILD))/flow
+SYN_RESULTS = $(SYN_WORK)/results/asap7/mk_emb/base
+SYN_TIMING = $(abspath $(BUILD))/timing
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYN_WORK)
+SYN_FLOW_VALUE = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
+
+# yosys runs ABC on this many modules at once, and OpenROAD takes NUM_CORES from syn/config.mk
+export YOSYS_MAX_THREADS ?= 3
+
+.PHONY: synth timing pnr
+
+synth:
+	@mkdir -p $(abspath $(BUILD))
+	@start=$$(date +%s); \
+	$(SYN_FLOW) synth || exit 1; \
+	echo "synth: $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory -f $(SYN_ROOT)/syn/syn.mk BUILD=$(BUILD) timing
+
+timing:
+	@test -f $(SYN_RESULTS)/1_2_yosys.v || { echo "timing: no netlist, run make synth"; exit 1; }
+	@mkdir -p $(SYN_TIMING)
+	@start=$$(date +%s); \
+	MK_SLOW_LIBS="$(call SYN_FLOW_VALUE,WC_LIB_FILES)" \
+	MK_FAST_LIBS="$(call SYN_FLOW_VALUE,BC_LIB_FILES)" \
+	MK_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MK_TOP=mk_emb DESIGN_NAME=mk_emb \
+	MK_SDC=$(SYN_ROOT)/syn/constraint.sdc \
+	sta -no_init -no_splash -exit $(SYN_ROOT)/syn/timing.tcl < /dev/null > $(SYN_TIMING)/timing.log 2>&1 \
+	  || { tail -20 $(SYN_TIMING)/timing.log; exit 1; }; \
+	python3 $(SYN_ROOT)/syn/timing_report.py $(SYN_TIMING)/timing.log > $(SYN_TIMING)/summary.txt \
+	  || exit 1; \
+	cat $(SYN_TIMING)/summary.txt; \
+	echo "timing: $$(( $$(date +%s) - start )) s"
+
+pnr:
+	$(SYN_FLOW)
