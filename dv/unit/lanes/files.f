@@ -13,6 +13,7 @@ rtl/lib/mk_clock_gate_chk.sv
 rtl/fp/mk_fp_lzc.sv
 rtl/fp/mk_fp_align.sv
 rtl/fp/mk_fp_round.sv
+rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_widen.sv
 rtl/fp/mk_fp_dequant.sv
 rtl/fp/mk_fp_fma.sv
