@@ -25,7 +25,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Entries go allocated, complete, released, consumed. Beat space is freed
        in order after consumption, and a leader's only after its youngest
        follower is consumed.
-     - ``long_rows``, and the reorder-buffer checker that no beat slot is written while its entry is unconsumed, in every simulation. The coalescing half (``coalesce``) waits for the window and is a known failure.
+     - ``long_rows``, ``coalesce``, ``abort_leader_followers``, and the reorder-buffer checkers that no beat slot is written while its entry is unconsumed and that no leader is freed before its youngest follower, in every simulation.
    * - DR2
      - A window match resolved two stages before allocation was used after the
        leader had been released and its entry reused, with allocation stalled
@@ -34,17 +34,17 @@ run that covers it. A row whose test does not exist yet says so.
      - Leaders enter the window at allocation, and the match is checked again
        in the allocation cycle against the leader's state (allocated, not
        released). Otherwise the row is an ordinary read.
-     - ``coalesce`` (known failure until the window is built) and the pipeline Murphi model (``make model``).
+     - ``coalesce``, ``dr2_window_recheck``, ``abort_leader_followers``, the row address unit test with the window assertions of its checker, and the pipeline Murphi model (``make model``).
    * - DR3
      - Quantized rows that share a beat got another row's scale and bias (INT8
        dim 8, pitch 16, bag [0, 1] coalesced row 1 onto row 0 with a beat key).
        Tails from the cache, or split across a hit and a missed line, were
        never captured.
      - Wrong result
-     - The window key is the exact row address and length. Scale and bias are
+     - The window key is the exact row address, length and format. Scale and bias are
        captured at the beat-buffer write port from either source by byte
        offset, and a follower uses its leader's tail.
-     - Tails straddling beats in the reorder-buffer unit test and the INT8 and INT4 rows of ``formats``. ``cache_tails`` waits for the cache and is a known failure.
+     - ``dr3_tails``, ``cache_tails``, tails straddling beats in the reorder-buffer unit test and the INT8 and INT4 rows of ``formats``.
    * - DR4
      - An aborted or empty bag never closed, so the in-order accumulator ring
        stopped freeing and every later job on the port hung.
@@ -52,7 +52,7 @@ run that covers it. A row whose test does not exist yet says so.
      - A bag closes on its last row, and an aborted bag is ended by a marker
        row. Empty bags claim no words. Discarded bags free their words in
        order without a drain.
-     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``., ``range_abort_empty_first``
+     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``, ``range_abort_empty_first`` and ``abort_small_bags``, which aborts jobs of many empty and small bags on both ports at once.
    * - DR5
      - Abort had no commit point: an abort in the completion cycle wrote a
        second completion, an abort of a posted job was lost, and a queue abort
@@ -85,7 +85,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Missed bandwidth
      - 1R1W tag banks, reservation of the victim with a pending bit at lookup
        time, a fill writes only data, and no fill is dropped.
-     - ``traffic_zipf`` and ``cache_results`` (known failures until the cache is built) and the pipeline Murphi model.
+     - ``dr8_miss_bandwidth`` (every lookup misses and reserves, at least 85% data cycles), ``traffic_zipf``, ``cache_results``, the cache unit test and the pipeline Murphi model.
    * - DR9
      - About 2 KB of array reads in flight covered only 0.65 indices a cycle
        with 64-bit indices and weights, and the port index buffer took one
@@ -110,7 +110,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Invalidate-all also clears both windows and cancels matches in the
        compare and allocation stages. Software must invalidate after a table
        change even with the cache disabled.
-     - ``invalidate_rewrite``, which passes trivially while the window is not built, and the read-protocol Murphi model.
+     - ``invalidate_rewrite``, whose leaders are held unreleased by slow reads while the row is rewritten, the invalidate case of the row address unit test, and the read-protocol Murphi model.
    * - SR2
      - Two hits in different tag banks could hit the same way in one cycle, but
        each way was one single-port memory, and a hit's data read never waits.
@@ -118,7 +118,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Each way's data is split into four banks selected by line address bits
        [7:6], as the tags are, so the tag-bank arbitration also separates the
        data reads.
-     - ``cache_results``, a known failure until the cache is built.
+     - ``cache_two_port_way``, the SR2 case of the cache unit test, and the cache checker's assertion that no data bank sees two accesses in a cycle.
    * - SR3
      - With the clock stopped after an accepted quiescence request, an APB
        doorbell either completed without being captured or hung, because
@@ -149,8 +149,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result
      - Invalidate-all marks every pending way as cancelled, and a fill into a
        cancelled way leaves the line invalid. No epoch is carried by fills.
-     - The read-protocol Murphi model (``make model``). No top-level test yet,
-       because the cache is not built.
+     - ``m1_fill_cancel``, the M1 case of the cache unit test and the read-protocol Murphi model (``make model``).
    * - MC2
      - Two missing lookups of one set on consecutive cycles: a stall keyed
        only on the compare stage let the second tag read meet the first
@@ -158,7 +157,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result
      - A lookup enters the tag read only when no lookup of the same set is in
        that stage or later, and there is no tag bypass.
-     - The pipeline Murphi model. No top-level test yet (cache not built).
+     - ``m3_same_set_misses``, the M3 case of the cache unit test and the pipeline Murphi model.
    * - MC3
      - A hit to a way was in the bank pipeline when software turned the way
        off, and the change read a powered-down way.
@@ -166,4 +165,4 @@ run that covers it. A row whose test does not exist yet says so.
      - Reservations into the way stop at once, hits continue, and the way is
        cleared and powered down only once it has no pending line and the
        bank's tag read, compare and data read stages are empty.
-     - The pipeline Murphi model. No top-level test yet (cache not built).
+     - ``m4_way_off_hit``, the M4 case of the cache unit test and the pipeline Murphi model.
