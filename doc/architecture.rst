@@ -124,7 +124,10 @@ slots. A non-empty bag enters an issue slot once it has claimed ceil(dim / 64)
 accumulator words (``mk_open_if``) and leaves it when its last row issues, so
 the next bag starts while older rows are still in flight. The scheduler issues
 one row a cycle, round-robin across the slots, and never reorders rows within a
-bag. The row address, base + index x pitch, comes from a three-stage 48 x 16
+bag. A bag's rows issue at least seven cycles apart, the distance at which the
+reduction datapath may read a word again, so a bag with few neighbours in the
+slots does not fill the reorder buffer with rows that would only wait there.
+The row address, base + index x pitch, comes from a three-stage 48 x 16
 multiply. Rows then wait in an 8-entry request queue and pass the window's
 compare and select stages and the allocation stage, which takes a
 reorder-buffer entry and beat space for the row and stalls when either is
