@@ -14,12 +14,12 @@ Drawing the lines
 -----------------
 
 ``dv/mutants/draw.py`` reads the unit RTL files in ``rtl/port``, ``rtl/ctrl``,
-``rtl/fp`` and ``rtl/lib``, leaving out the bound checkers, the packages and the
-interfaces. A candidate line is a statement inside an ``always`` block or a
-continuous assignment that holds an operator from the list below. Comments,
-declarations, port lists, instance connections, functions, ``for`` headers and
-reset conditions are skipped, and so are operators inside bit selects, cast
-widths and system function arguments.
+``rtl/fp``, ``rtl/lib`` and ``rtl/cache``, leaving out the bound checkers, the
+packages and the interfaces. A candidate line is a statement inside an
+``always`` block or a continuous assignment that holds an operator from the
+list below. Comments, declarations, port lists, instance connections,
+functions, ``for`` headers and reset conditions are skipped, and so are
+operators inside bit selects, cast widths and system function arguments.
 
 A line is control if it lies in an ``always_ff`` block with a reset, in an
 ``always_comb`` block that assigns a state, valid, ready, count, pointer or
@@ -35,6 +35,30 @@ synchronizer has no row. The top-level glue in ``mk_port`` and the power
 controller have no unit test, so their rows name a top-level test. The draw
 runs once. ``draw.py --append N`` adds rows from a later draw and never changes
 the existing ones.
+
+A later draw leaves out the lines already in the table, shuffles the rest with
+the same random source and takes the first ``N - N/2`` control and ``N/2``
+datapath lines in shuffle order, without the pass that gives each unit a line.
+``--files`` limits the pool to the files whose path matches one of its patterns
+(``rtl/cache/*``), so that a draw can cover only the RTL added since the last
+one. ``--list`` prints the pool and draws nothing.
+
+Draws
+-----
+
+The first draw (M01 to M30) was taken before the hot-row cache, the coalescing
+window and the lookup stage of the reorder buffer were written, so
+``rtl/cache`` was not yet among its folders. The second draw (M31 to M40) covers
+only those files:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --append 10 --files 'rtl/cache/*' \
+       rtl/port/mk_row_addr_window.sv rtl/port/mk_rob_lookup.sv
+
+Its pool held 169 lines, 145 control and 24 datapath, and it took 5 of each.
+The ``mk_row_cache`` files map to the ``row_cache`` unit test, and the window
+and the lookup stage to ``row_addr`` and ``rob`` through their module prefixes.
 
 Operators
 ---------
@@ -137,10 +161,11 @@ Running
 
 ``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and the ``Makefile`` into
 ``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else the
-one line that still holds the old text), applies the change and runs the row's
-test through ``dv/run_tests.py`` inside the copy. The variants of a unit test
-run one after another, each with both seeds, until one of them kills the
-mutant. ``JOBS`` mutants run at once. Each result is one of the following.
+nearest line that still holds the old text), applies the change and runs the
+row's test through ``dv/run_tests.py`` inside the copy. The variants of a unit
+test run one after another, each with both seeds, until one of them kills the
+mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named rows.
+Each result is one of the following.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +184,8 @@ mutant. ``JOBS`` mutants run at once. Each result is one of the following.
      - The copy did not build.
      - failed
    * - gone
-     - No line holds the old text.
+     - No line holds the old text, or two lines that hold it are equally near
+       the drawn line.
      - failed
    * - error
      - A run hit the wall-clock limit, crashed, or failed without a check.
@@ -178,11 +204,21 @@ exits with 1 on any failure.
 Results
 -------
 
-The statuses come from a first run of the table. A later run of
-``make mutants`` took 10.5 minutes of wall-clock time and 38 CPU minutes on 8
-cores that were shared with other work (load average about 20). The Verilator
-builds take most of it, and the ``reduce`` row and the eqy proof are the
-longest single jobs.
+The statuses of M01 to M30 come from a first run of the table, and those of
+M31 to M40 from a run of the new rows alone (``run.py --jobs 3 --ids`` with the
+ten rows), which took 7 minutes of wall-clock time. Every row of the second
+draw was killed by the first variant and seed of its test, so no testbench
+needed a new check.
+
+A run of ``make mutants`` on the first 30 rows took 10.5 minutes of wall-clock
+time and 38 CPU minutes on 8 cores that were shared with other work (load
+average about 20). The Verilator builds take most of it, and the ``reduce`` row
+and the eqy proof are the longest single jobs. A later run of all 40 rows with
+three jobs took 16 minutes, and M33 was its longest job (about 6 minutes),
+because only the testbench watchdog stops it. In that run M13 was reported
+gone, because its line had moved by one and its old text stands on three lines
+of ``mk_power_ctrl``. The nearest-line rule was added after it, and a rerun of
+the waived rows found both lines.
 
 .. list-table::
    :header-rows: 1
@@ -243,11 +279,16 @@ longest single jobs.
      - 3
      -
    * - ``rob``
-     - 1
-     - 1
-     - 2
+     - 3
+     - 4
+     - 7
      -
    * - ``row_addr``
+     - 3
+     - 2
+     - 5
+     -
+   * - ``row_cache``
      - 2
      - 1
      - 3
@@ -267,6 +308,63 @@ longest single jobs.
      - 0
      - 0
      - M13 waived
+   * - All
+     - 20
+     - 20
+     - 37
+     - 1 equivalent, 2 waived
+
+The rows of the second draw and the check that kills each are listed below.
+A bound checker's assertion counts, because the unit tests run with assertions
+on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Change
+     - Killed by
+   * - M31
+     - ``row_cache``
+     - Fill queue head valid only while the queue is empty
+     - ``fill_kept`` in ``mk_row_cache_chk``
+   * - M32
+     - ``row_cache``
+     - Every enabled way treated as turning off
+     - Testbench check that a lookup is never refused outside a stall
+   * - M33
+     - ``row_cache``
+     - Way change busy inverted
+     - Testbench watchdog
+   * - M34
+     - ``rob``
+     - Lookup line of a beat taken below the row
+     - Testbench check that every fill is of a pending line
+   * - M35
+     - ``rob``
+     - Beat slot of a lookup taken below the row
+     - ``result_matches_row`` in ``mk_rob_chk``
+   * - M36
+     - ``rob``
+     - Reserved line taken below the row
+     - Testbench check that every fill is of a pending line
+   * - M37
+     - ``rob``
+     - Row queue write pointer advanced on valid or ready
+     - ``ar_legal`` in ``mk_rob_tracker_chk``
+   * - M38
+     - ``rob``
+     - Row queue result pointer counts down
+     - ``result_matches_row`` in ``mk_rob_chk``
+   * - M39
+     - ``row_addr``
+     - Select stage matches every window entry that is not killed
+     - ``select_within_window`` in ``mk_row_addr_chk``
+   * - M40
+     - ``row_addr``
+     - Select row loaded while the stage holds
+     - ``leader_stands`` in ``mk_row_addr_chk``
 
 M30 changes the reset value of the read pointer of the two-entry input buffer
 in ``mk_unpack`` from 0 to 1. The entries are not reset, so the change only

@@ -59,14 +59,15 @@ def runner_tests(test, build):
 
 
 def place(text, row):
-    # the drawn line, or the one line that still holds its old text
+    # the drawn line, or else the line nearest to it that still holds its old text
     lines = text.split("\n")
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return lines, number
-    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) == 1:
-        return lines, matches[0]
+    matches = sorted((abs(index + 1 - number), index + 1) for index, line in enumerate(lines)
+                     if line.strip() == row["old"])
+    if len(matches) == 1 or (len(matches) > 1 and matches[0][0] != matches[1][0]):
+        return lines, matches[0][1]
     return lines, None
 
 
@@ -238,12 +239,14 @@ def main():
             continue
         if status.startswith("waived"):
             text = (ROOT / row["file"]).read_text() if (ROOT / row["file"]).exists() else ""
-            if place(text, row)[1] is None:
+            number = place(text, row)[1]
+            if number is None:
                 failed += 1
                 print(f"{row['id']}  gone       {row['test']:18} {location} ({status})", flush=True)
             else:
                 passed += 1
-                print(f"{row['id']}  waived     {row['test']:18} {location}", flush=True)
+                moved = "" if number == int(row["line"]) else f" (now line {number})"
+                print(f"{row['id']}  waived     {row['test']:18} {location}{moved}", flush=True)
             continue
         if row["test"] not in tests:
             tests[row["test"]] = runner_tests(row["test"], build)
