@@ -100,7 +100,14 @@ message and a nonzero exit.
      - INCR, ``arsize`` 6, 64-byte aligned address, at most 64 beats, no 4 KB
        crossing, ``arcache`` 0b0011, ``arprot`` 0, at most 256 bursts
        outstanding and 16 per ID, ``arvalid`` held with a stable payload until
-       ``arready``.
+       ``arready``. Until ``CACHE_ENABLE`` is first written to 1 after a
+       reset, ``rready`` is never low while ``rvalid`` is high, because no
+       fill or hit can exist. After that, ``rready`` is never low with
+       ``rvalid`` high for more than 2,048 consecutive cycles. The 2,048 is a
+       liveness bound of the testbench, not a figure of the specification,
+       which only says that ``rready`` always rises again. The cycles with
+       ``rvalid`` high and ``rready`` low are counted and printed by the
+       throughput tests, with the longest run.
    * - Control manager reads
      - As above with ``arsize`` 5 and 32-byte beats, at most 16 beats, IDs 0
        to 3, descriptor reads inside the submission ring, and no read of the
@@ -334,10 +341,87 @@ Each line of ``dv/tb/tests.txt`` is a test name and its arguments
        row far behind its first read.
      - DR1
    * - ``invalidate_rewrite``
-     - A row rewritten after its read returned while the job is still in
-       flight, then an invalidate and a job that reads it, with the cache off
-       and on.
-     - SR1
+     - A row rewritten after its read returned, while its leaders wait
+       unreleased behind rows that the memory model answers 5,000 cycles late,
+       then an invalidate and a job that reads the row on both ports. It runs
+       with ``CACHE_ENABLE`` clear, with the cache on, and with the table not
+       cacheable.
+     - SR1, M2
+   * - ``cache_pending_repeat``
+     - A row repeated in one bag and across bags and jobs, and rows that share
+       its line, while its first fill is pending at 200 to 264 cycles. Each
+       row read once more afterwards must hit: no row burst, ``COUNT_HITS``
+       equal to the rows and ``COUNT_COALESCED`` zero.
+     -
+   * - ``cache_two_port_way``, ``cache_two_port_way_fast``
+     - Only way 0 enabled and 224 lines filled, then three jobs whose bags mix
+       seven of those rows with one row that misses, so that both ports hit
+       way 0 on lines of different banks. Each job has exactly 224 hits, no
+       coalesced row, rows read on both ports and no hot row read.
+     - SR2
+   * - ``cache_miss_error``, ``cache_miss_error_long``
+     - SLVERR and DECERR on the first, the second or both lines of rows that
+       miss, under both rules, with rows shared by jobs of either rule. A later
+       job reads every failed line from memory again, and once memory answers
+       without error the rows pool their contents.
+     -
+   * - ``abort_leader_followers``, ``abort_leader_followers_long``
+     - Abort of a job whose leaders, answered 3,000 cycles late, have
+       followers in a job that keeps running, with the cache off and on. With
+       the cache off the test fails if no row of the running job followed. The
+       running job completes with exact results.
+     - DR2
+   * - ``cache_way_change``
+     - Twelve writes of ``WAY_ENABLE`` under traffic, down to 0x00 and back,
+       with writes that only turn ways on and writes of the mask in force.
+       Each write is checked as described below. With no way enabled nothing
+       hits, ways turned on again come back invalid, and a second reading of
+       the same rows hits.
+     -
+   * - ``cache_invalidate_traffic``
+     - Thirty invalidates under traffic on FP16 and INT4 tables, then an
+       invalidate after which every row is read from memory, and a second
+       reading that hits.
+     -
+   * - ``m1_fill_cancel``
+     - A missed row answered 3,000 cycles late with the contents it had when
+       it was requested, while the row is rewritten and the cache invalidated
+       300 times. The next job must read the row from memory and pool the new
+       contents.
+     - M1, MC1
+   * - ``m3_same_set_misses``
+     - Eight rows 16 KB apart in one set and sixteen INT8 rows in four lines,
+       missing on consecutive cycles on one port and on both. All 24 rows hit
+       when read again.
+     - M3, MC2
+   * - ``m4_way_off_hit``, ``m4_way_off_hit_short``
+     - Way 0, holding every line, turned off at six points of a job that hits
+       it from both ports.
+     - M4, MC3
+   * - ``cache_way_enable``
+     - 128 rows filled with only way 0 enabled. Turning way 1 on keeps them
+       (128 hits), turning way 0 off and on again with no lookup in between
+       leaves none, and a second reading hits again. A mask rewritten with
+       ``CACHE_ENABLE`` toggled starts no way change, and every way turned off
+       and on with the cache disabled comes back invalid.
+     -
+   * - ``dr2_window_recheck``
+     - A row and 254 followers so that the reorder buffer is full when the row
+       comes again, rows repeated in alternation at 264 cycles, and FP32
+       dimension 1,024 rows repeated behind a full beat buffer at two latency
+       profiles.
+     - DR2, M5
+   * - ``dr3_tails``
+     - INT8 and INT4 rows whose scale and bias span two lines, read after a
+       neighbour row filled either the first or the second line, then whole
+       tails from the cache and followers of hits, and INT8 dimension 8 pitch
+       16 rows that share a beat.
+     - DR3
+   * - ``dr8_miss_bandwidth``
+     - The throughput case with the cache on and one million cacheable rows,
+       so that both ports miss on almost every lookup. Fails below 85% data
+       cycles on either port, the figure of the throughput target.
+     - DR8
    * - ``reset_running``, ``reset_stopped``
      - Reset with traffic in flight and in the stopped state with an APB
        access waiting, output levels during reset, an APB access in the first
@@ -351,6 +435,25 @@ Each line of ``dv/tb/tests.txt`` is a test name and its arguments
      - ``COUNT_BYTES`` against the model's row beats with the cache off and
        distinct rows, no hits, no coalesced rows, ``COUNT_CLEAR``.
      -
+   * - ``counter_stalls``
+     - FP32 dimension 1,024 rows of one 64-beat burst each at 264 cycles, so
+       that a port holds eight rows and then waits for beat space. One bag on
+       one port, then two bags on both, where each port must wait. The bound
+       is given below.
+     -
+   * - ``counter_hits``
+     - Exact ``COUNT_HITS`` on rows whose lines are all valid: 32 hits with
+       zeroed rows and empty bags in the job, hits and coalesced rows adding
+       up to the rows when rows repeat, 4 hits among ten rows of which six
+       have one line missing, and none for a table that is not cacheable or
+       with ``CACHE_ENABLE`` clear.
+     -
+   * - ``counter_clear_qchannel``
+     - A row twice in a row (coalesced), the row again after its fill (hit)
+       and long rows (stalls), so that every counter is above zero. The four
+       counters keep their values across a Q-Channel stop with a counter read
+       waiting, and ``COUNT_CLEAR`` clears all four.
+     -
    * - ``error_log``
      - Forty flagged rows: the 32 oldest entries kept in order, eight
        dropped, ``OVERFLOW``, pops and clear.
@@ -362,6 +465,12 @@ Each line of ``dv/tb/tests.txt`` is a test name and its arguments
      - Random tables, jobs, formats, modes, shapes, index widths, rules,
        strides, out-of-range indices and specials, with a latency profile and
        cache setting chosen by the seed.
+     -
+   * - ``random_cache_1`` to ``random_cache_8``
+     - The random case with the cache on, every table cacheable and at most 48
+       rows a table, so that rows repeat within bags and across both ports.
+       The last four also invalidate the cache and change the way mask between
+       jobs.
      -
    * - ``perf_fp16_d128``
      - Throughput target: FP16 dimension 128, pooling factor 40, random rows,
@@ -391,6 +500,33 @@ The data-cycle fraction of a port is the number of cycles with ``rvalid`` and
 ``rready`` high divided by the cycles from its first AR handshake to its last
 R handshake.
 
+Every test of the cache, the windows and the counters, the row error tests,
+the random tests and the throughput tests compare ``COUNT_BYTES`` exactly
+with 64 bytes for each R beat seen on both row managers since the counters
+were cleared, error beats included. Hits and coalesced rows are counted
+exactly where the specification and the architecture make them certain. A
+row read in a job after every line it touches was filled, with no invalidate,
+no way change and no more lines in a set than ways, is either a follower or a
+hit, so hits and coalesced rows add up to the rows read, and rows read once
+each in such a job all hit. Zeroed rows, empty bags and rows with a line
+missing never count as hits.
+
+``COUNT_STALLS`` is checked against the row requests of each port. For a port
+whose consecutive AR handshakes come at cycles *t_1* to *t_n*, the port's
+share must lie between the sum of (*t_k+1* - *t_k* - 16) over the gaps longer
+than 16 cycles and (*t_n* - *t_1*) - (*n* - 1) + 16. The 16 cycles cover the
+front-end stages between a row's allocation and its request and any bubble
+before the next row reaches allocation. Both ports are counted, so with both
+ports busy the count must lie between the sum of the lower bounds and the sum
+of the upper bounds.
+
+Every write of ``WAY_ENABLE`` in the cache tests is checked the same way. A
+write that changes the mask must show ``WAY_CHANGE_BUSY`` in the
+``CACHE_STATUS`` read that follows it, or have ended already with
+``WAY_CHANGE`` set, because busy lasts at least one cycle. Once busy falls,
+``WAY_CHANGE`` must be set, also when ways are only turned on. A write of the
+mask in force must show neither busy nor ``WAY_CHANGE`` 50 cycles later.
+
 Cover points
 ------------
 
@@ -417,6 +553,10 @@ Cover points
      - ``coalesce``
    * - Cache hits (``COUNT_HITS`` above zero)
      - ``cache_tails``, ``cache_results``
+   * - Rows of a running job that follow a leader of an aborted job
+     - ``abort_leader_followers``
+   * - Every counter above zero before a Q-Channel stop
+     - ``counter_clear_qchannel``
 
 Not covered yet
 ---------------
@@ -429,3 +569,8 @@ Not covered yet
 * The RTL outputs are compared bit for bit with the model, but the float64
   bound is applied to the model only, not to a dump of an RTL run.
 * Idle-power activity is not produced by these tests.
+* Two hits on one way in one cycle (``cache_two_port_way``) and a hit in the
+  bank pipeline when its way is turned off (``m4_way_off_hit``) are made likely
+  but cannot be seen at the ports.
+* A fill held in the fill queue across an invalidate, the original form of M1,
+  cannot be forced from the ports. ``m1_fill_cancel`` holds the read instead.

@@ -188,6 +188,7 @@ class Model {
   void set_table(uint32_t index, const TableDescriptor& table) { tables_.at(index) = table; }
   const TableDescriptor& table(uint32_t index) const { return tables_.at(index); }
   void add_error(const ErrorRange& range) { errors_.push_back(range); }
+  void clear_errors() { errors_.clear(); }
 
   JobPrediction predict(uint32_t seq, const JobDescriptor& descriptor) const;
 

@@ -1,5 +1,6 @@
 #include "axi.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstring>
 
@@ -44,6 +45,8 @@ void ReadSubordinate::reset() {
   rid = 0;
   rresp = 0;
   last_ar_stalled_ = false;
+  hold_run_ = 0;
+  rready_holds_allowed = false;
 }
 
 void ReadSubordinate::clear_statistics() {
@@ -51,6 +54,9 @@ void ReadSubordinate::clear_statistics() {
   first_request_cycle = UINT64_MAX;
   last_data_cycle = 0;
   beats_returned = 0;
+  error_beats = 0;
+  held_cycles = 0;
+  longest_hold = 0;
   bursts_accepted = 0;
   max_outstanding = 0;
 }
@@ -92,6 +98,19 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
   last_ar_stalled_ = ar.valid && !arready;
   last_ar_ = ar;
 
+  // only the row managers have a stated rready rule
+  const bool r_held = rvalid && !rready;
+  hold_run_ = r_held ? hold_run_ + 1 : 0;
+  if (r_held) held_cycles++;
+  longest_hold = std::max(longest_hold, hold_run_);
+  if (r_held && rules_.beat_bytes == 64) {
+    if (!rready_holds_allowed)
+      fail(format("%s: rready low with rvalid high, with CACHE_ENABLE never set since reset", name_.c_str()));
+    if (hold_run_ > hold_limit)
+      fail(format("%s: rready low with rvalid high for more than %llu cycles in a row", name_.c_str(),
+                  (unsigned long long)hold_limit));
+  }
+
   if (ar_fire) {
     check_request(ar);
     ReadBurst burst;
@@ -100,6 +119,15 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
     burst.beats = ar.len + 1;
     burst.accept_cycle = cycle;
     burst.ready_cycle = cycle + 1 + rng_.range(knobs.latency_min, knobs.latency_max);
+    uint32_t delay = 0;
+    for (const DelayRange& range : delays)
+      if (burst.address < range.base + range.size && range.base < burst.address + uint64_t(burst.beats) * rules_.beat_bytes)
+        delay = std::max(delay, range.cycles);
+    burst.ready_cycle += delay;
+    if (snapshot_at_request) {
+      burst.data.resize(uint64_t(burst.beats) * rules_.beat_bytes);
+      memory_.read(burst.address, burst.data.data(), burst.data.size());
+    }
     queues_[ar.id].push_back(burst);
     outstanding_++;
     bursts_accepted++;
@@ -111,6 +139,7 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
   if (r_fire) {
     data_cycles++;
     beats_returned++;
+    if (rresp != 0) error_beats++;
     last_data_cycle = cycle;
     ReadBurst& burst = queues_[rid].front();
     burst.sent++;
@@ -147,7 +176,8 @@ void ReadSubordinate::choose_beat(uint64_t cycle) {
 
   const ReadBurst& burst = queues_[id].front();
   const uint64_t address = burst.address + uint64_t(burst.sent) * rules_.beat_bytes;
-  memory_.read(address, rdata.data(), rules_.beat_bytes);
+  if (burst.data.empty()) memory_.read(address, rdata.data(), rules_.beat_bytes);
+  else std::memcpy(rdata.data(), &burst.data[uint64_t(burst.sent) * rules_.beat_bytes], rules_.beat_bytes);
   rvalid = true;
   rid = id;
   rlast = burst.sent + 1 == burst.beats;

@@ -65,6 +65,15 @@ struct ReadBurst {
   uint32_t sent = 0;
   uint64_t accept_cycle = 0;
   uint64_t ready_cycle = 0;
+  // data taken when the request was accepted, for a read served before a later write
+  std::vector<uint8_t> data;
+};
+
+// bursts touching this range return late
+struct DelayRange {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  uint32_t cycles = 0;
 };
 
 struct ReadRules {
@@ -98,11 +107,21 @@ class ReadSubordinate {
 
   std::function<void(const ReadBurst&, uint64_t cycle)> on_request;
 
+  std::vector<DelayRange> delays;
+  bool snapshot_at_request = false;
+
+  // rready may drop with rvalid high only once CACHE_ENABLE has been set since reset, and then for a bounded run
+  bool rready_holds_allowed = false;
+  uint64_t hold_limit = 2048;
+
   // data-cycle measurement
   uint64_t data_cycles = 0;
   uint64_t first_request_cycle = UINT64_MAX;
   uint64_t last_data_cycle = 0;
   uint64_t beats_returned = 0;
+  uint64_t error_beats = 0;
+  uint64_t held_cycles = 0;
+  uint64_t longest_hold = 0;
   uint64_t bursts_accepted = 0;
   size_t max_outstanding = 0;
   void clear_statistics();
@@ -121,6 +140,7 @@ class ReadSubordinate {
   int current_id_ = -1;
   AddressChannel last_ar_;
   bool last_ar_stalled_ = false;
+  uint64_t hold_run_ = 0;
 };
 
 struct WriteBurst {

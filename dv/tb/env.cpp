@@ -206,12 +206,12 @@ void Env::fill_row(const Table& table, uint64_t row, Values values) {
 }
 
 Table Env::create_table(uint32_t index, uint64_t rows, uint32_t dim, uint32_t format, uint32_t pitch,
-                        Values values, bool cacheable, uint32_t base_offset) {
+                        Values values, bool cacheable, uint32_t base_offset, uint64_t align) {
   if (pitch == 0) pitch = static_cast<uint32_t>(round_up(mk::row_bytes(format, dim), 4));
   Table table;
   table.index = index;
   table.region_bytes = rows * pitch + 128;
-  const uint64_t base = allocate(table.region_bytes + base_offset, 64) + base_offset;
+  const uint64_t base = allocate(table.region_bytes + base_offset, align) + base_offset;
   table.descriptor = mk::TableDescriptor::make(base, rows, pitch, dim, format, cacheable);
   if (values != Values::kHashed)
     for (uint64_t row = 0; row < rows; row++) fill_row(table, row, values);
@@ -724,6 +724,26 @@ void Env::check_idle_registers() {
     const uint32_t sq_head = read(reg::kSqHead);
     if (sq_head != rung_) fail(format("SQ_HEAD %u, expected %u", sq_head, rung_));
   }
+}
+
+void Env::release_outputs(uint32_t seq) {
+  for (auto& alternative : alternatives_.at(seq)) alternative.outputs.clear();
+}
+
+void Env::clear_counters() {
+  if (h.row[0].outstanding() || h.row[1].outstanding()) fail("counters cleared with row reads outstanding");
+  write(reg::kCountClear, 1);
+  h.row[0].clear_statistics();
+  h.row[1].clear_statistics();
+}
+
+void Env::check_count_bytes(const char* when) {
+  const uint64_t bytes = read_counter(reg::kCountBytes);
+  const uint64_t expected = 64 * row_beats_returned();
+  if (bytes != expected)
+    fail(format("%s: COUNT_BYTES %llu, expected %llu (64 bytes for each of %llu R beats, %llu of them errors)", when,
+                (unsigned long long)bytes, (unsigned long long)expected, (unsigned long long)row_beats_returned(),
+                (unsigned long long)row_error_beats()));
 }
 
 void Env::check_all(bool check_log_contents) {

@@ -133,7 +133,8 @@ class Env {
   void disable_ring();
   void write_table(uint32_t index, const mk::TableDescriptor& descriptor);
   Table create_table(uint32_t index, uint64_t rows, uint32_t dim, uint32_t format, uint32_t pitch = 0,
-                     Values values = Values::kSmall, bool cacheable = false, uint32_t base_offset = 0);
+                     Values values = Values::kSmall, bool cacheable = false, uint32_t base_offset = 0,
+                     uint64_t align = 64);
   void fill_row(const Table& table, uint64_t row, Values values);
 
   // jobs
@@ -149,6 +150,8 @@ class Env {
   const mk::CompletionRecord& record(size_t k) const { return records_.at(k); }
   uint32_t posted() const { return posted_; }
   const mk::JobPrediction& prediction(uint32_t seq) const { return alternatives_.at(seq).front(); }
+  // outputs of a job whose rows changed in memory under it are undefined; its record is still checked
+  void release_outputs(uint32_t seq);
 
   // aborts
   AbortResult abort_job(uint32_t seq);
@@ -161,6 +164,11 @@ class Env {
   void check_irq_and_clear(bool check_log_bit);
   void check_idle_registers();
   uint64_t row_beats_returned() const { return h.row[0].beats_returned + h.row[1].beats_returned; }
+  uint64_t row_error_beats() const { return h.row[0].error_beats + h.row[1].error_beats; }
+
+  // counters, cleared together with the row port statistics while no row read is outstanding
+  void clear_counters();
+  void check_count_bytes(const char* when);
 
   // generators
   uint32_t value_bits(uint32_t format, Values values);

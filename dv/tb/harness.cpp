@@ -380,6 +380,10 @@ void Harness::apb_start(bool write, uint32_t address, uint32_t data, uint32_t st
   apb_result_ = ApbResult();
   apb_result_.start_cycle = cycle;
   apb_done_ = std::move(done);
+
+  // from the first write that sets CACHE_ENABLE until the next reset, fills and hits may hold rready
+  if (write && (address & ~3u) == 0x00C0 && (strobe & 1) && (data & 1))
+    row[0].rready_holds_allowed = row[1].rready_holds_allowed = true;
 }
 
 void Harness::apb_wait_idle() { run_until([this] { return !apb_busy(); }, 20000, "the APB driver to go idle"); }
@@ -389,20 +393,31 @@ void Harness::apb_abandon() {
   apb_done_ = nullptr;
 }
 
+// the result is taken in the completion callback, because a cycle hook may start the next transfer in the same cycle
 ApbResult Harness::apb_write(uint32_t address, uint32_t data, uint32_t strobe) {
   apb_wait_idle();
-  apb_start(true, address, data, strobe);
-  run_until([this] { return !apb_busy(); }, 20000, "an APB write");
+  bool done = false;
+  ApbResult result;
+  apb_start(true, address, data, strobe, [&](const ApbResult& own) {
+    result = own;
+    done = true;
+  });
+  run_until([&] { return done; }, 20000, "an APB write");
   if (verbose) printf("[%llu] apb write 0x%04x = 0x%08x%s\n", (unsigned long long)cycle, address, data,
-                      apb_result_.error ? " (pslverr)" : "");
-  return apb_result_;
+                      result.error ? " (pslverr)" : "");
+  return result;
 }
 
 ApbResult Harness::apb_read(uint32_t address) {
   apb_wait_idle();
-  apb_start(false, address, 0);
-  run_until([this] { return !apb_busy(); }, 20000, "an APB read");
-  return apb_result_;
+  bool done = false;
+  ApbResult result;
+  apb_start(false, address, 0, 0xF, [&](const ApbResult& own) {
+    result = own;
+    done = true;
+  });
+  run_until([&] { return done; }, 20000, "an APB read");
+  return result;
 }
 
 void Harness::set_qreqn(bool value) { qreqn_ = value; }

@@ -253,6 +253,8 @@ void test_row_error(Env& env, bool abort_rule) {
   expect_status(env, 0, mk::kStatusOk);
   expect_status(env, 1, abort_rule ? mk::kStatusReadError : mk::kStatusOkFlagged);
   expect_status(env, 2, mk::kStatusOk);
+  if (!env.row_error_beats()) fail("no error beat was returned");
+  env.check_count_bytes("rows with error responses");
 }
 
 void test_slverr_zero(Env& env) { test_row_error(env, false); }
@@ -674,37 +676,893 @@ void test_long_rows(Env& env) {
   run_and_check(env);
 }
 
-void rewrite_after_read(Env& env, bool cache) {
-  const Table table = env.create_table(cache ? 88 : 87, 500, 16, mk::kFp32, 0, Values::kSmall, cache);
-  const uint64_t row = 7;
-  const uint64_t address = table.base() + row * table.pitch();
-  bool requested = false;
-  for (auto& port : env.h.row)
-    port.on_request = [&](const ReadBurst& burst, uint64_t) {
-      if (burst.address <= address && address < burst.address + 64ull * burst.beats) requested = true;
-    };
-  Bags first = env.random_bags(30, 20, 20, table.rows());
-  for (auto& bag : first)
-    for (auto& index : bag) index = 100 + index % 400;
-  first[3][10] = row;
-  submit(env, spec_for(table, first));
-  env.h.run_until([&] {
-    return requested && env.h.row[0].outstanding_in(address, 64) == 0 && env.h.row[1].outstanding_in(address, 64) == 0;
-  }, 50000, "the row read to return");
-  for (auto& port : env.h.row) port.on_request = nullptr;
+uint64_t row_address(const Table& table, uint64_t row) { return table.base() + row * table.pitch(); }
 
-  // the row changes under the first job after its only read, so the second job must see the new data
+// first and last 64-byte line of a row
+std::pair<uint64_t, uint64_t> row_lines(const Table& table, uint64_t row) {
+  const uint64_t address = row_address(table, row);
+  return {address / 64, (address + mk::row_bytes(table.format(), table.dim()) - 1) / 64};
+}
+
+std::vector<uint64_t> permutation(Env& env, uint64_t first, uint64_t count) {
+  std::vector<uint64_t> rows(count);
+  for (uint64_t i = 0; i < count; i++) rows[i] = first + i;
+  for (uint64_t i = count - 1; i > 0; i--) std::swap(rows[i], rows[env.h.rng.range(0, i)]);
+  return rows;
+}
+
+Bags split_bags(const std::vector<uint64_t>& rows, size_t per_bag) {
+  Bags bags;
+  for (size_t i = 0; i < rows.size(); i += per_bag)
+    bags.emplace_back(rows.begin() + i, rows.begin() + std::min(rows.size(), i + per_bag));
+  return bags;
+}
+
+// row bursts seen on both row managers
+class RowTraffic {
+ public:
+  explicit RowTraffic(Env& env) : env_(env) {
+    for (int port = 0; port < 2; port++)
+      env_.h.row[port].on_request = [this, port](const ReadBurst& burst, uint64_t cycle) {
+        cycles_[port].push_back(cycle);
+        for (uint32_t beat = 0; beat < burst.beats; beat++) lines_[(burst.address / 64) + beat]++;
+      };
+  }
+  ~RowTraffic() {
+    for (auto& port : env_.h.row) port.on_request = nullptr;
+  }
+
+  uint32_t reads_of(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it == lines_.end() ? 0 : it->second;
+  }
+  bool row_read(const Table& table, uint64_t row) const {
+    const auto lines = row_lines(table, row);
+    for (uint64_t line = lines.first; line <= lines.second; line++)
+      if (reads_of(line)) return true;
+    return false;
+  }
+  size_t bursts(int port) const { return cycles_[port].size(); }
+  size_t bursts() const { return bursts(0) + bursts(1); }
+  const std::vector<uint64_t>& cycles(int port) const { return cycles_[port]; }
+
+ private:
+  Env& env_;
+  std::map<uint64_t, uint32_t> lines_;
+  std::vector<uint64_t> cycles_[2];
+};
+
+struct Counts {
+  uint64_t bytes = 0;
+  uint64_t hits = 0;
+  uint64_t coalesced = 0;
+  uint64_t stalls = 0;
+
+  bool operator==(const Counts& other) const {
+    return bytes == other.bytes && hits == other.hits && coalesced == other.coalesced && stalls == other.stalls;
+  }
+  std::string text() const {
+    return format("bytes %llu hits %llu coalesced %llu stalls %llu", (unsigned long long)bytes,
+                  (unsigned long long)hits, (unsigned long long)coalesced, (unsigned long long)stalls);
+  }
+};
+
+Counts read_counts(Env& env) {
+  Counts counts;
+  counts.bytes = env.read_counter(reg::kCountBytes);
+  counts.hits = env.read_counter(reg::kCountHits);
+  counts.coalesced = env.read_counter(reg::kCountCoalesced);
+  counts.stalls = env.read_counter(reg::kCountStalls);
+  return counts;
+}
+
+// rows read once each after their lines were filled, with no eviction possible, all hit
+void expect_all_hits(Env& env, const RowTraffic& traffic, uint64_t rows, const char* what) {
+  const Counts counts = read_counts(env);
+  if (traffic.bursts() || counts.bytes || counts.hits != rows || counts.coalesced)
+    fail(format("%s: %zu row bursts and %s, expected every one of %llu rows to hit", what, traffic.bursts(),
+                counts.text().c_str(), (unsigned long long)rows));
+}
+
+void wait_way_change(Env& env) {
+  env.h.run_until([&] { return (env.read(reg::kCacheStatus) & 1) == 0; }, 200000, "WAY_CHANGE_BUSY to fall");
+}
+
+// a write that changes the mask must end with WAY_CHANGE set, and a write of the mask in force sets nothing
+void set_ways(Env& env, uint32_t mask, bool enable = true) {
+  wait_way_change(env);
+  const uint32_t before = (env.read(reg::kCacheControl) >> 8) & 0xFF;
+  env.write(reg::kIrqStatus, reg::kIrqWayChange);
+  env.write(reg::kCacheControl, (mask << 8) | (enable ? 1u : 0u));
+
+  // busy lasts at least one cycle, so a read that finds it low must find the change ended
+  const bool busy = env.read(reg::kCacheStatus) & 1;
+  const bool ended = env.read(reg::kIrqStatus) & reg::kIrqWayChange;
+  if (mask != before && !busy && !ended)
+    fail(format("WAY_ENABLE 0x%02x -> 0x%02x: neither WAY_CHANGE_BUSY nor WAY_CHANGE after the write", before, mask));
+  if (mask == before && busy) fail(format("WAY_CHANGE_BUSY after a write of the mask in force (0x%02x)", mask));
+
+  wait_way_change(env);
+  if (env.read(reg::kStatus) & reg::kStatusWayChangeBusy)
+    fail("STATUS shows WAY_CHANGE_BUSY after CACHE_STATUS cleared it");
+  if (mask == before) env.h.run(50);
+  const uint32_t irq = env.read(reg::kIrqStatus);
+  const bool changed = irq & reg::kIrqWayChange;
+  if (mask != before && !changed)
+    fail(format("WAY_CHANGE not set after WAY_ENABLE 0x%02x -> 0x%02x", before, mask));
+  if (mask == before && changed) fail(format("WAY_CHANGE set by a write of the mask in force (0x%02x)", mask));
+  if (((env.read(reg::kCacheControl) >> 8) & 0xFF) != mask) fail(format("WAY_ENABLE does not read 0x%02x", mask));
+  if (env.h.verbose)
+    printf("[%llu] WAY_ENABLE 0x%02x -> 0x%02x, busy seen %d\n", (unsigned long long)env.h.cycle, before, mask, busy);
+  env.write(reg::kIrqStatus, reg::kIrqWayChange);
+}
+
+void delay_rows(Env& env, const Table& table, uint64_t first, uint64_t count, uint32_t cycles) {
+  DelayRange range;
+  range.base = row_address(table, first);
+  range.size = count * table.pitch();
+  range.cycles = cycles;
+  for (auto& port : env.h.row) port.delays.push_back(range);
+}
+
+void clear_delays(Env& env) {
+  for (auto& port : env.h.row) port.delays.clear();
+}
+
+size_t outstanding_rows(Env& env, const Table& table, uint64_t first, uint64_t count) {
+  return env.h.row[0].outstanding_in(row_address(table, first), count * table.pitch()) +
+         env.h.row[1].outstanding_in(row_address(table, first), count * table.pitch());
+}
+
+void write_cache_enable(Env& env, bool enable) {
+  const uint32_t control = env.read(reg::kCacheControl);
+  env.write(reg::kCacheControl, (control & ~1u) | (enable ? 1u : 0u));
+}
+
+void rewrite_behind_slow_rows(Env& env, uint32_t index, bool enable, bool cacheable) {
+  // rows 0 to 7 answer late, so leaders of row 20 behind them stay unreleased in their windows
+  write_cache_enable(env, enable);
+  for (auto& port : env.h.row) port.snapshot_at_request = true;
+  const Table table = env.create_table(index, 500, 16, mk::kFp32, 0, Values::kSmall, cacheable);
+  const uint64_t row = 20;
+  delay_rows(env, table, 0, 8, 5000);
+  RowTraffic traffic(env);
+  Bags first;
+  for (uint64_t b = 0; b < 8; b++) first.push_back({b, row, 100 + 3 * b, 101 + 3 * b});
+  first.push_back({row, 300});
+  const uint32_t before = submit(env, spec_for(table, first));
+  env.h.run_until([&] { return traffic.row_read(table, 300); }, 20000, "the last row of the first job");
+  env.h.run(300);
+  if (outstanding_rows(env, table, 0, 8) == 0) fail("the slow rows returned before the rewrite");
+
+  // reads requested before the rewrite return the old contents, so the first job's outputs are free
   env.fill_row(table, row, Values::kSmall);
+  env.release_outputs(before);
   env.write(reg::kCacheInvalidate, 1);
-  submit(env, spec_for(table, {{row, row}, {row, 1, row}, {2, row}}));
+  submit(env, spec_for(table, {{row, row}, {row, 1 + 8, row}, {2 + 8, row}, {row}, {row, 3 + 8}, {row, row, row}}));
+  if (outstanding_rows(env, table, 0, 8) == 0) fail("the slow rows returned before the second job was posted");
   run_and_check(env);
+  clear_delays(env);
+  for (auto& port : env.h.row) port.snapshot_at_request = false;
 }
 
 void test_invalidate_rewrite(Env& env) {
-  env.h.set_knobs(knobs_for("long"));
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
   start(env, true);
-  rewrite_after_read(env, false);
-  rewrite_after_read(env, true);
+  rewrite_behind_slow_rows(env, 87, false, true);
+  rewrite_behind_slow_rows(env, 88, true, true);
+  rewrite_behind_slow_rows(env, 89, true, false);
+}
+
+void test_cache_pending_repeat(Env& env) {
+  // repeats of a row, and rows sharing its line, looked up while the first fill is pending
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "long")));
+  start(env, true);
+  const Table wide = env.create_table(120, 64, 48, mk::kFp32, 196, Values::kSmall, true);
+  const Table dense = env.create_table(121, 64, 8, mk::kInt8, 16, Values::kSmall, true);
+  const Table half = env.create_table(122, 64, 100, mk::kBf16, 0, Values::kSmall, true, 20);
+  env.clear_counters();
+  for (int round = 0; round < 2; round++) {
+    submit(env, spec_for(wide, {{3, 3, 3, 9, 3, 3}, {3}, {9, 9, 3, 10, 9}, {3, 3}}, mk::kMean));
+    submit(env, spec_for(dense, {{0, 1, 2, 3, 0, 1, 2, 3}, {5, 4, 5, 7, 6, 5}, {1, 1, 1}}, mk::kWeightedSum));
+    submit(env, spec_for(half, {{12, 12, 13, 12}, {12}, {13, 12, 12}}, mk::kMax, mk::kOutBf16));
+  }
+  run_and_check(env);
+  env.check_count_bytes("repeated rows");
+
+  // every line is valid and alone in its set, so each row read once more hits
+  env.h.run(200);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(wide, {{3, 9, 10}}));
+  submit(env, spec_for(dense, {{0, 1, 2, 3, 4, 5, 6, 7}}));
+  submit(env, spec_for(half, {{12, 13}}));
+  run_and_check(env);
+  expect_all_hits(env, traffic, 13, "rows read again after their fills");
+}
+
+void test_cache_two_port_way(Env& env) {
+  // with only way 0 enabled, hits of both ports on lines of different banks meet on one way
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "zero")));
+  start(env, true);
+  set_ways(env, 0x01);
+  // rows 0 to 223 stay in way 0, and rows 224 to 255 plus multiples of 256 share the last 32 sets and miss
+  const Table table = env.create_table(123, 1024, 16, mk::kFp32, 64, Values::kSmall, true);
+  submit(env, spec_for(table, split_bags(permutation(env, 0, 224), 8)));
+  run_and_check(env);
+  env.h.run(200);
+
+  for (uint64_t round = 1; round <= 3; round++) {
+    env.clear_counters();
+    RowTraffic traffic(env);
+    const std::vector<uint64_t> hot = permutation(env, 0, 224);
+    const std::vector<uint64_t> cold = permutation(env, 256 * round + 224, 32);
+    Bags bags;
+    for (size_t b = 0; b < 32; b++) {
+      std::vector<uint64_t> bag(hot.begin() + 7 * b, hot.begin() + 7 * b + 7);
+      bag.insert(bag.begin() + env.h.rng.range(0, 7), cold[b]);
+      bags.push_back(bag);
+    }
+    submit(env, spec_for(table, bags, round == 2 ? mk::kMax : mk::kSum));
+    run_and_check(env);
+    expect_both_ports(env);
+    const Counts counts = read_counts(env);
+    if (counts.hits != 224 || counts.coalesced != 0)
+      fail(format("round %llu: %s, expected 224 hits and no coalesced row", (unsigned long long)round,
+                  counts.text().c_str()));
+    env.check_count_bytes("hits on one way");
+    for (uint64_t row : hot)
+      if (traffic.row_read(table, row)) fail(format("hot row %llu read from memory", (unsigned long long)row));
+  }
+}
+
+void add_line_error(Env& env, const Table& table, uint64_t row, uint32_t line, uint8_t response) {
+  mk::ErrorRange range;
+  range.base = row_address(table, row) + 64 * line + 8;
+  range.size = 4;
+  range.response = response;
+  env.h.errors.push_back(range);
+  env.model.add_error(range);
+}
+
+void expect_read_again(const RowTraffic& traffic, const Table& table, uint64_t row, std::initializer_list<uint32_t> lines) {
+  for (uint32_t line : lines)
+    if (!traffic.reads_of(row_lines(table, row).first + line))
+      fail(format("row %llu line %u failed earlier but was not read from memory again", (unsigned long long)row, line));
+}
+
+void test_cache_miss_error(Env& env) {
+  // error responses on missed lines leave them invalid, and each job applies its own rule
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  const Table table = env.create_table(125, 200, 32, mk::kFp32, 128, Values::kSmall, true);
+  add_line_error(env, table, 10, 0, 2);
+  add_line_error(env, table, 20, 1, 3);
+  add_line_error(env, table, 30, 0, 2);
+  add_line_error(env, table, 30, 1, 3);
+  env.clear_counters();
+
+  JobSpec zero = spec_for(table, {{10, 1, 10}, {20, 2}, {30, 3, 30, 10}, {4}});
+  JobSpec abort = spec_for(table, {{4, 5}, {6, 10, 7}, {8}});
+  abort.abort_rule = true;
+  JobSpec later = spec_for(table, {{20, 20, 30}, {9}, {10}}, mk::kMax);
+  env.post(env.build_job(zero));
+  env.post(env.build_job(abort));
+  env.post(env.build_job(later));
+  env.ring();
+  run_and_check(env);
+  expect_status(env, 0, mk::kStatusOkFlagged);
+  expect_status(env, 1, mk::kStatusReadError);
+  expect_status(env, 2, mk::kStatusOkFlagged);
+
+  // the failed lines are read again, long after their fills
+  env.h.run(300);
+  {
+    RowTraffic traffic(env);
+    JobSpec again = spec_for(table, {{10, 20, 30}, {1, 2}});
+    JobSpec again_abort = spec_for(table, {{1}, {30}});
+    again_abort.abort_rule = true;
+    submit(env, again);
+    submit(env, again_abort);
+    run_and_check(env);
+    expect_status(env, 3, mk::kStatusOkFlagged);
+    expect_status(env, 4, mk::kStatusReadError);
+    expect_read_again(traffic, table, 10, {0});
+    expect_read_again(traffic, table, 20, {1});
+    expect_read_again(traffic, table, 30, {0, 1});
+  }
+
+  // memory answers without error now, and nothing from the failed reads may be used
+  env.h.errors.clear();
+  env.model.clear_errors();
+  env.h.run(300);
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(table, {{10, 20, 30, 1}, {30}}, mk::kWeightedSum));
+    JobSpec abort_rule = spec_for(table, {{20, 10}});
+    abort_rule.abort_rule = true;
+    submit(env, abort_rule);
+    run_and_check(env);
+    expect_status(env, 5, mk::kStatusOk);
+    expect_status(env, 6, mk::kStatusOk);
+    expect_read_again(traffic, table, 10, {0});
+    expect_read_again(traffic, table, 20, {1});
+    expect_read_again(traffic, table, 30, {0, 1});
+  }
+  env.check_count_bytes("reads with error responses");
+}
+
+void abort_with_followers(Env& env, uint32_t index, bool cacheable) {
+  const Table table = env.create_table(index, 2000, 64, mk::kFp16, 0, Values::kSmall, cacheable);
+  const std::vector<uint64_t> hot = {5, 6, 7, 8};
+  delay_rows(env, table, 5, 4, 3000);
+  RowTraffic traffic(env);
+
+  // the victim's leaders of rows 5 to 8 sit on both ports for 3,000 cycles
+  Bags victim_bags;
+  for (uint64_t b = 0; b < 6; b++) victim_bags.push_back({5, 100 + 2 * b, 6, 7, 101 + 2 * b, 8});
+  const uint32_t victim = submit(env, spec_for(table, victim_bags));
+  env.h.run_until([&] {
+    for (uint64_t row = 100; row < 112; row++)
+      if (!traffic.row_read(table, row)) return false;
+    return true;
+  }, 20000, "the victim's rows to issue");
+  std::map<uint64_t, uint32_t> before;
+  for (uint64_t row : hot) before[row] = traffic.reads_of(row_lines(table, row).first);
+
+  // the running job reads the same rows on one port
+  const uint32_t running = submit(env, spec_for(table, {{5, 900, 6, 901, 7, 902, 8}}, mk::kWeightedSum));
+  env.h.run_until([&] {
+    return traffic.row_read(table, 900) && traffic.row_read(table, 901) && traffic.row_read(table, 902);
+  }, 20000, "the running job's rows to issue");
+  env.h.run(100);
+  uint32_t reread = 0;
+  for (uint64_t row : hot) reread += traffic.reads_of(row_lines(table, row).first) != before[row];
+  if (!cacheable && reread == hot.size())
+    fail("no row of the running job followed a leader of the victim (scenario not reached)");
+  if (outstanding_rows(env, table, 5, 4) == 0) fail("the victim's leaders returned before the abort");
+  printf("abort with followers: %u of 4 rows of the running job read again\n", reread);
+
+  const AbortResult result = env.abort_job(victim);
+  if (result.outcome != reg::kAbortTaken) fail(format("abort of the victim: outcome %u", result.outcome));
+  run_and_check(env);
+  expect_status(env, victim, mk::kStatusAborted);
+  expect_status(env, running, mk::kStatusOk);
+  clear_delays(env);
+}
+
+void test_abort_leader_followers(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  abort_with_followers(env, 126, false);
+  abort_with_followers(env, 127, true);
+}
+
+void test_cache_way_change(Env& env) {
+  // way masks changed under traffic, down to no way and back
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  const Table wide = env.create_table(128, 300, 64, mk::kFp32, 0, Values::kSmall, true);
+  const Table narrow = env.create_table(129, 2000, 40, mk::kBf16, 0, Values::kSmall, true, 12);
+  env.clear_counters();
+  const uint32_t masks[] = {0x0F, 0x0F, 0x00, 0xF0, 0xFC, 0x3C, 0x00, 0x81, 0xFF, 0x7E, 0xFF, 0xFF};
+  for (uint32_t mask : masks) {
+    submit(env, spec_for(wide, env.random_bags(8, 2, 8, 24)));
+    submit(env, spec_for(narrow, env.random_bags(20, 1, 12, 64), mk::kMax, mk::kOutBf16));
+    env.h.run(env.h.rng.range(100, 400));
+    set_ways(env, mask);
+  }
+  run_and_check(env);
+  env.check_count_bytes("way changes under traffic");
+
+  // nothing hits with every way off
+  set_ways(env, 0x00);
+  env.clear_counters();
+  const Bags once = split_bags(permutation(env, 0, 24), 6);
+  submit(env, spec_for(wide, once));
+  run_and_check(env);
+  if (read_counts(env).hits) fail("cache hit with every way off");
+
+  // ways turned on again come back invalid
+  set_ways(env, 0xFF);
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(wide, once));
+    run_and_check(env);
+    if (read_counts(env).hits) fail("cache hit on a way just turned on");
+    for (uint64_t row = 0; row < 24; row++)
+      if (!traffic.row_read(wide, row)) fail(format("row %llu not read after the ways came back", (unsigned long long)row));
+  }
+  env.h.run(200);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(wide, once, mk::kMean));
+  run_and_check(env);
+  expect_all_hits(env, traffic, 24, "rows read again after the ways came back");
+}
+
+void test_cache_invalidate_traffic(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "fast")));
+  start(env, true);
+  const Table half = env.create_table(130, 400, 96, mk::kFp16, 0, Values::kSmall, true);
+  const Table quarter = env.create_table(131, 400, 50, mk::kInt4, 32, Values::kSmall, true, 8);
+  env.clear_counters();
+  for (int job = 0; job < 10; job++) {
+    const Table& table = job % 2 ? quarter : half;
+    env.post(env.build_job(spec_for(table, env.random_bags(16, 1, 16, 40), static_cast<uint32_t>(job % 4))));
+    env.ring();
+    for (int i = 0; i < 3; i++) {
+      env.h.run(env.h.rng.range(0, 120));
+      env.write(reg::kCacheInvalidate, 1);
+    }
+  }
+  run_and_check(env);
+  env.check_count_bytes("invalidates under traffic");
+
+  // after an invalidate every row is read from memory, and then hits
+  env.write(reg::kCacheInvalidate, 1);
+  env.h.run(50);
+  env.clear_counters();
+  const Bags once = split_bags(permutation(env, 0, 40), 5);
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(half, once));
+    run_and_check(env);
+    if (read_counts(env).hits) fail("cache hit after an invalidate");
+    for (uint64_t row = 0; row < 40; row++)
+      if (!traffic.row_read(half, row)) fail(format("row %llu not read after the invalidate", (unsigned long long)row));
+  }
+  env.h.run(200);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(half, once, mk::kMax));
+  run_and_check(env);
+  expect_all_hits(env, traffic, 40, "rows read again after the invalidate");
+}
+
+void test_m1_fill_cancel(Env& env) {
+  // a fill pending across many invalidates and a table update must leave its line invalid
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  for (auto& port : env.h.row) port.snapshot_at_request = true;
+  const Table table = env.create_table(132, 100, 16, mk::kFp32, 0, Values::kSmall, true);
+  const uint64_t row = 9;
+  delay_rows(env, table, row, 1, 3000);
+  RowTraffic traffic(env);
+  const uint32_t first = submit(env, spec_for(table, {{row, 1, 2}, {3, row}, {4, 5, row}}));
+  env.h.run_until([&] { return traffic.row_read(table, row); }, 20000, "the read of row 9");
+  env.h.run(200);
+
+  // memory answers the pending read with the old contents, so the first job's outputs are free
+  env.fill_row(table, row, Values::kSmall);
+  env.release_outputs(first);
+  const uint32_t invalidates = static_cast<uint32_t>(env.h.options.number("invalidates", 300));
+  for (uint32_t i = 0; i < invalidates; i++) env.write(reg::kCacheInvalidate, 1);
+  if (outstanding_rows(env, table, row, 1) == 0) fail("the read of row 9 returned before the invalidates ended");
+  run_and_check(env);
+  clear_delays(env);
+
+  env.h.run(200);
+  const uint32_t before = traffic.reads_of(row_lines(table, row).first);
+  submit(env, spec_for(table, {{row, 1}, {row}, {2, row, row}}));
+  run_and_check(env);
+  if (traffic.reads_of(row_lines(table, row).first) == before)
+    fail("row 9 was not read from memory after the invalidates");
+}
+
+void test_m3_same_set_misses(Env& env) {
+  // missing lookups of one set on consecutive cycles
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "zero")));
+  start(env, true);
+  const Table same_set = env.create_table(133, 8, 16, mk::kFp32, 16384, Values::kSmall, true);
+  const uint64_t set = (same_set.base() / 64) % 256;
+  Table shared_line;
+  for (uint32_t offset = 0;; offset += 512) {
+    shared_line = env.create_table(134, 16, 8, mk::kInt8, 16, Values::kSmall, true, offset);
+    bool clear = true;
+    for (uint64_t line = row_lines(shared_line, 0).first; line <= row_lines(shared_line, 15).second; line++)
+      clear &= line % 256 != set;
+    if (clear) break;
+  }
+  submit(env, spec_for(same_set, {{0, 1, 2, 3}, {4, 5, 6, 7}}));
+  submit(env, spec_for(shared_line, {{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}}, mk::kWeightedSum));
+  submit(env, spec_for(same_set, {{7, 6, 5, 4, 3, 2, 1, 0}}, mk::kMax));
+  run_and_check(env);
+
+  // eight lines in one set of eight ways, so every one of them is valid now
+  env.h.run(200);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(same_set, {{3, 1, 7, 5}, {0, 2, 4, 6}}));
+  submit(env, spec_for(shared_line, {{15, 14, 13, 12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2, 1, 0}}));
+  run_and_check(env);
+  expect_all_hits(env, traffic, 24, "lines of one set read again");
+}
+
+void test_m4_way_off_hit(Env& env) {
+  // way 0 holds every line and is turned off while its hits are in the bank pipelines
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "zero")));
+  start(env, true);
+  const Table table = env.create_table(135, 256, 16, mk::kFp32, 64, Values::kSmall, true);
+  const uint64_t offsets[] = {10, 30, 50, 80, 120, 180};
+  for (uint64_t offset : offsets) {
+    set_ways(env, 0x01);
+    submit(env, spec_for(table, split_bags(permutation(env, 0, 256), 8)));
+    run_and_check(env);
+    env.h.run(100);
+    env.clear_counters();
+    submit(env, spec_for(table, split_bags(permutation(env, 0, 256), 8), mk::kWeightedSum));
+    env.h.run(offset);
+    set_ways(env, 0xFE);
+    run_and_check(env);
+    env.check_count_bytes("way 0 turned off under hits");
+  }
+}
+
+void test_dr2_window_recheck(Env& env) {
+  // matches held while allocation stalls, whose leaders are released before the row allocates
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "lat264")));
+  start(env);
+  const Table single = env.create_table(136, 600, 16, mk::kFp32);
+  std::vector<uint64_t> full(255, 10);
+  full.push_back(11);
+  full.push_back(10);
+  for (uint64_t row = 12; row < 40; row++) full.push_back(row);
+  std::vector<uint64_t> alternating;
+  for (int i = 0; i < 100; i++) alternating.insert(alternating.end(), {20, 20, 21, 20});
+  submit(env, spec_for(single, {full}));
+  submit(env, spec_for(single, {alternating, {20, 21}}, mk::kMean));
+  run_and_check(env);
+  env.check_count_bytes("full reorder buffer");
+
+  // fp32 dim 1024 rows take 64 of the 512 beat slots, so allocation stalls on beat space
+  const Table wide = env.create_table(137, 16, 1024, mk::kFp32);
+  Bags bags = {{0, 1, 2, 3, 4, 5, 6, 7, 8, 0, 9, 0, 0, 10}, {1, 1, 2, 3, 4, 5, 6, 7, 8, 9, 1}};
+  for (int b = 0; b < 6; b++) bags.push_back(env.random_bags(1, 10, 20, 12)[0]);
+  for (const char* profile : {"fast", "long"}) {
+    env.h.set_knobs(knobs_for(profile));
+    submit(env, spec_for(wide, bags, mk::kWeightedSum));
+    run_and_check(env);
+  }
+}
+
+// rows whose quantized tail spans two lines, each paired with a neighbour covering one of those lines only
+std::vector<std::pair<uint64_t, uint64_t>> tail_cases(const Table& table, bool neighbour_has_scale,
+                                                       std::set<uint64_t>& used, size_t limit) {
+  const uint32_t tail = table.format() == mk::kInt8 ? table.dim() : (table.dim() + 1) / 2;
+  const uint32_t tail_bytes = table.format() == mk::kInt8 ? 8 : 4;
+  std::vector<std::pair<uint64_t, uint64_t>> cases;
+  for (uint64_t row = 1; row + 1 < table.rows() && cases.size() < limit; row++) {
+    const uint64_t first = (row_address(table, row) + tail) / 64;
+    const uint64_t last = (row_address(table, row) + tail + tail_bytes - 1) / 64;
+    if (first == last) continue;
+    const uint64_t want = neighbour_has_scale ? first : last;
+    const uint64_t avoid = neighbour_has_scale ? last : first;
+    for (uint64_t neighbour : {row - 1, row + 1}) {
+      const auto lines = row_lines(table, neighbour);
+      if (want < lines.first || want > lines.second || (avoid >= lines.first && avoid <= lines.second)) continue;
+      const auto own = row_lines(table, row);
+      bool free = true;
+      for (uint64_t line = std::min(own.first, lines.first); line <= std::max(own.second, lines.second); line++)
+        free &= !used.count(line);
+      if (!free) continue;
+      for (uint64_t line = std::min(own.first, lines.first); line <= std::max(own.second, lines.second); line++)
+        used.insert(line);
+      cases.push_back({row, neighbour});
+      break;
+    }
+  }
+  return cases;
+}
+
+void test_dr3_tails(Env& env) {
+  // scale and bias split across a hit line and a missed line, in both orders
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  std::vector<Table> tables = {env.create_table(138, 64, 56, mk::kInt8, 64, Values::kSmall, true, 4),
+                               env.create_table(139, 64, 116, mk::kInt4, 64, Values::kSmall, true, 4),
+                               env.create_table(140, 64, 117, mk::kInt4, 64, Values::kSmall, true, 4)};
+  std::vector<Bags> neighbours(tables.size());
+  std::vector<Bags> targets(tables.size());
+  size_t found[2] = {0, 0};
+  for (size_t t = 0; t < tables.size(); t++) {
+    std::set<uint64_t> used;
+    for (bool scale_first : {true, false}) {
+      const auto cases = tail_cases(tables[t], scale_first, used, 4);
+      found[scale_first] += cases.size();
+      std::vector<uint64_t> rows;
+      std::vector<uint64_t> helpers;
+      for (const auto& [row, helper] : cases) {
+        rows.push_back(row);
+        helpers.push_back(helper);
+      }
+      if (!rows.empty()) targets[t].push_back(rows);
+      if (!helpers.empty()) neighbours[t].push_back(helpers);
+    }
+  }
+  if (!found[0] || !found[1]) fail("no split-tail case found for one of the two orders");
+
+  // neighbours fill one tail line, then the rows read the other from memory
+  for (size_t t = 0; t < tables.size(); t++) submit(env, spec_for(tables[t], neighbours[t]));
+  run_and_check(env);
+  env.h.run(200);
+  for (size_t t = 0; t < tables.size(); t++) submit(env, spec_for(tables[t], targets[t], mk::kMax));
+  run_and_check(env);
+  env.h.run(200);
+
+  // whole tails from the cache, and followers of hits
+  for (size_t t = 0; t < tables.size(); t++) {
+    Bags again = targets[t];
+    for (auto& bag : again) bag.insert(bag.end(), bag.begin(), bag.end());
+    submit(env, spec_for(tables[t], again, mk::kWeightedSum));
+  }
+  run_and_check(env);
+
+  // rows 0 and 1 share a beat and keep their own tails
+  const Table dense = env.create_table(141, 16, 8, mk::kInt8, 16, Values::kSmall, true);
+  for (int round = 0; round < 2; round++) {
+    submit(env, spec_for(dense, {{0, 1}, {1, 0}, {2, 3, 2}, {0, 1, 0, 1}}));
+    run_and_check(env);
+  }
+  env.check_count_bytes("split tails");
+}
+
+// counters
+
+void test_counter_stalls(Env& env) {
+  // fp32 dim 1024 rows of one 64-beat burst each, so a port holds 8 in its beat buffer and then waits
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "lat264")));
+  start(env);
+  const Table table = env.create_table(142, 256, 1024, mk::kFp32, 4096, Values::kHashed, false, 0, 4096);
+  const uint64_t slack = 16;
+  auto bounds = [&](const std::vector<uint64_t>& cycles, uint64_t* low, uint64_t* high) {
+    *low = 0;
+    *high = 0;
+    if (cycles.size() < 2) return;
+    for (size_t k = 1; k < cycles.size(); k++) *low += cycles[k] - cycles[k - 1] > slack ? cycles[k] - cycles[k - 1] - slack : 0;
+    *high = cycles.back() - cycles.front() - (cycles.size() - 1) + slack;
+  };
+  std::vector<uint64_t> rows = permutation(env, 0, 256);
+
+  // one bag, so one port
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(table, {std::vector<uint64_t>(rows.begin(), rows.begin() + 64)}));
+    run_and_check(env);
+    const int port = traffic.bursts(0) ? 0 : 1;
+    if (traffic.bursts(1 - port) || traffic.bursts(port) != 64)
+      fail(format("one bag of 64 rows gave %zu and %zu bursts", traffic.bursts(0), traffic.bursts(1)));
+    uint64_t low = 0;
+    uint64_t high = 0;
+    bounds(traffic.cycles(port), &low, &high);
+    const uint64_t stalls = env.read_counter(reg::kCountStalls);
+    printf("one port: COUNT_STALLS %llu, bounds %llu to %llu\n", (unsigned long long)stalls, (unsigned long long)low,
+           (unsigned long long)high);
+    if (stalls < low || stalls > high)
+      fail(format("COUNT_STALLS %llu outside %llu to %llu for one port", (unsigned long long)stalls,
+                  (unsigned long long)low, (unsigned long long)high));
+    if (low < 1000) fail("the port hardly waited, so the case does not test the counter");
+  }
+
+  // both ports busy, and a cycle in which both wait counts twice
+  env.h.run(100);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(table, {std::vector<uint64_t>(rows.begin() + 64, rows.begin() + 160),
+                               std::vector<uint64_t>(rows.begin() + 160, rows.begin() + 256)}));
+  run_and_check(env);
+  expect_both_ports(env);
+  uint64_t low[2];
+  uint64_t high[2];
+  for (int port = 0; port < 2; port++) bounds(traffic.cycles(port), &low[port], &high[port]);
+  const uint64_t stalls = env.read_counter(reg::kCountStalls);
+  printf("two ports: COUNT_STALLS %llu, port bounds %llu to %llu and %llu to %llu\n", (unsigned long long)stalls,
+         (unsigned long long)low[0], (unsigned long long)high[0], (unsigned long long)low[1],
+         (unsigned long long)high[1]);
+  if (stalls < low[0] + low[1] || stalls > high[0] + high[1])
+    fail(format("COUNT_STALLS %llu outside %llu to %llu for two ports", (unsigned long long)stalls,
+                (unsigned long long)(low[0] + low[1]), (unsigned long long)(high[0] + high[1])));
+  if (std::min(low[0], low[1]) < 1000) fail("a port hardly waited, so the case does not test the per-port count");
+  env.check_count_bytes("long rows");
+}
+
+void test_counter_clear_qchannel(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "lat264")));
+  start(env, true);
+  const Table small = env.create_table(143, 64, 16, mk::kFp32, 0, Values::kSmall, true);
+  const Table wide = env.create_table(144, 32, 1024, mk::kFp32, 4096, Values::kSmall, false, 0, 4096);
+  env.clear_counters();
+
+  // a row twice in a row coalesces, a row read after its fill hits, and long rows wait for beat space
+  submit(env, spec_for(small, {{5, 5}}));
+  run_and_check(env);
+  env.h.run(100);
+  submit(env, spec_for(small, {{5}}));
+  submit(env, spec_for(wide, {permutation(env, 0, 20)}));
+  run_and_check(env);
+  env.check_count_bytes("counter traffic");
+  const Counts counts = read_counts(env);
+  printf("counters: %s\n", counts.text().c_str());
+  if (!counts.bytes || !counts.hits || !counts.coalesced || !counts.stalls)
+    fail("a counter is zero after traffic that must count in it: " + counts.text());
+
+  // stop and wake, with a counter read waiting while stopped
+  env.auto_consume = false;
+  env.h.apb_wait_idle();
+  if (!env.h.request_quiescence()) fail("quiescence denied with the block idle");
+  env.h.run(100);
+  env.h.apb_start(false, reg::kCountHits, 0);
+  env.h.run(30);
+  if (!env.h.apb_busy()) fail("counter read completed while stopped");
+  env.h.release_quiescence();
+  env.h.apb_wait_idle();
+  env.auto_consume = true;
+  if (env.h.apb_last().data != static_cast<uint32_t>(counts.hits))
+    fail(format("COUNT_HITS_LO read 0x%08x after waking", env.h.apb_last().data));
+  const Counts after = read_counts(env);
+  if (!(after == counts)) fail("counters changed across a Q-Channel stop: " + after.text());
+
+  env.write(reg::kCountClear, 1);
+  const Counts cleared = read_counts(env);
+  if (!(cleared == Counts())) fail("COUNT_CLEAR left " + cleared.text());
+
+  // counting goes on after the clear
+  env.h.row[0].clear_statistics();
+  env.h.row[1].clear_statistics();
+  submit(env, spec_for(small, {{40, 41, 42}}));
+  run_and_check(env);
+  env.check_count_bytes("after COUNT_CLEAR");
+}
+
+void expect_counts(Env& env, const RowTraffic& traffic, uint64_t hits, uint64_t coalesced, size_t bursts,
+                   const char* what) {
+  const Counts counts = read_counts(env);
+  if (counts.hits != hits || counts.coalesced != coalesced || traffic.bursts() != bursts)
+    fail(format("%s: %s and %zu row bursts, expected %llu hits, %llu coalesced and %zu bursts", what,
+                counts.text().c_str(), traffic.bursts(), (unsigned long long)hits, (unsigned long long)coalesced,
+                bursts));
+  env.check_count_bytes(what);
+}
+
+void test_counter_hits(Env& env) {
+  // only rows looked up with every beat hitting count as hits
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  const Table lines = env.create_table(146, 64, 16, mk::kFp32, 64, Values::kSmall, true);
+  const Table split = env.create_table(147, 64, 16, mk::kFp32, 64, Values::kSmall, true, 32);
+  const Table plain = env.create_table(148, 64, 16, mk::kFp32, 64, Values::kSmall, false);
+
+  // one line a row in lines, and rows 4k of split fill lines 4k and 4k + 1
+  submit(env, spec_for(lines, split_bags(permutation(env, 0, 32), 4)));
+  submit(env, spec_for(split, {{0, 4, 8, 12}, {16, 20, 24, 28}}));
+  run_and_check(env);
+  env.h.run(200);
+
+  // zeroed rows and empty bags are not looked up
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    Bags bags = split_bags(permutation(env, 0, 32), 8);
+    bags[0].insert(bags[0].begin() + 3, 64);
+    bags[2].push_back(1000);
+    bags.insert(bags.begin() + 1, std::vector<uint64_t>());
+    bags.push_back({});
+    bags.push_back({65});
+    submit(env, spec_for(lines, bags, mk::kMean));
+    run_and_check(env);
+    expect_status(env, 2, mk::kStatusOkFlagged);
+    expect_counts(env, traffic, 32, 0, 0, "valid rows with zeroed rows and empty bags");
+  }
+
+  // a follower counts as coalesced and not as a hit
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(lines, {{0, 0, 0}, {5, 6, 5, 6}, {7}, {9, 9}}, mk::kWeightedSum));
+    run_and_check(env);
+    const Counts counts = read_counts(env);
+    if (counts.hits + counts.coalesced != 10 || traffic.bursts() || counts.bytes)
+      fail(format("repeated valid rows: %s and %zu row bursts, expected hits and coalesced rows to add up to 10 "
+                  "with no read", counts.text().c_str(), traffic.bursts()));
+    if (!counts.hits) fail("repeated valid rows: no hit");
+  }
+
+  // rows with one line valid and one missing are read in part and are not hits
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(split, {{1, 0, 3}, {4, 5, 7, 8}, {9, 12, 11}}));
+    run_and_check(env);
+    expect_counts(env, traffic, 4, 0, traffic.bursts(), "rows with one line missing");
+    for (uint64_t row : {1, 5, 9})
+      if (!traffic.reads_of(row_lines(split, row).second))
+        fail(format("row %llu: its missing second line was not read", (unsigned long long)row));
+    for (uint64_t row : {3, 7, 11})
+      if (!traffic.reads_of(row_lines(split, row).first))
+        fail(format("row %llu: its missing first line was not read", (unsigned long long)row));
+  }
+
+  // a table that is not cacheable never hits
+  for (int round = 0; round < 2; round++) {
+    env.h.run(200);
+    env.clear_counters();
+    RowTraffic traffic(env);
+    submit(env, spec_for(plain, split_bags(permutation(env, 0, 32), 4)));
+    run_and_check(env);
+    expect_counts(env, traffic, 0, 0, 32, "rows of a table that is not cacheable");
+  }
+
+  // nothing hits with CACHE_ENABLE clear
+  write_cache_enable(env, false);
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(lines, split_bags(permutation(env, 0, 32), 4)));
+    run_and_check(env);
+    expect_counts(env, traffic, 0, 0, 32, "valid rows with CACHE_ENABLE clear");
+  }
+  write_cache_enable(env, true);
+}
+
+void test_cache_way_enable(Env& env) {
+  // lines placed in way 0 alone, then ways turned on and off around it
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  const Table table = env.create_table(149, 128, 16, mk::kFp32, 64, Values::kSmall, true);
+  set_ways(env, 0x01);
+  set_ways(env, 0x01);
+  submit(env, spec_for(table, split_bags(permutation(env, 0, 128), 8)));
+  run_and_check(env);
+  env.h.run(200);
+
+  // turning a way on keeps the lines of the ways that stay on
+  set_ways(env, 0x03);
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(table, split_bags(permutation(env, 0, 128), 8), mk::kMax));
+    run_and_check(env);
+    expect_all_hits(env, traffic, 128, "way 0 after way 1 was turned on");
+  }
+
+  // way 0 off and on again with no lookup in between comes back invalid
+  set_ways(env, 0x02);
+  set_ways(env, 0x03);
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(table, split_bags(permutation(env, 0, 128), 8)));
+    run_and_check(env);
+    expect_counts(env, traffic, 0, 0, traffic.bursts(), "way 0 turned off and on again");
+    for (uint64_t row = 0; row < 128; row++)
+      if (!traffic.row_read(table, row)) fail(format("row %llu hit after its way was turned off and on", (unsigned long long)row));
+  }
+  env.h.run(200);
+  env.clear_counters();
+  {
+    RowTraffic traffic(env);
+    submit(env, spec_for(table, split_bags(permutation(env, 0, 128), 8), mk::kWeightedSum));
+    run_and_check(env);
+    expect_all_hits(env, traffic, 128, "rows read again in ways 0 and 1");
+  }
+
+  // the same mask with CACHE_ENABLE toggled starts no way change
+  set_ways(env, 0x03, false);
+  set_ways(env, 0x03, true);
+
+  // ways turned off and on with the cache disabled come back invalid too
+  set_ways(env, 0x00, false);
+  set_ways(env, 0xFF, false);
+  write_cache_enable(env, true);
+  env.clear_counters();
+  RowTraffic traffic(env);
+  submit(env, spec_for(table, split_bags(permutation(env, 0, 128), 8)));
+  run_and_check(env);
+  expect_counts(env, traffic, 0, 0, traffic.bursts(), "ways turned off and on with the cache disabled");
+  for (uint64_t row = 0; row < 128; row++)
+    if (!traffic.row_read(table, row)) fail(format("row %llu not read after every way was turned off and on", (unsigned long long)row));
 }
 
 // reset and power
@@ -905,8 +1763,13 @@ void test_interrupts(Env& env) {
 void test_random(Env& env) {
   static const char* const profiles[] = {"zero", "short", "long", "fast"};
   env.h.set_knobs(knobs_for(env.h.options.get("latency", profiles[env.h.options.seed % 4])));
-  const bool cache = env.h.options.seed % 3 == 0;
+  // +cache=1 makes every table cacheable, +hot=1 keeps tables small so rows repeat, +churn=1 changes the cache under traffic
+  const bool forced = env.h.options.has("cache");
+  const bool cache = forced ? env.h.options.number("cache", 0) != 0 : env.h.options.seed % 3 == 0;
+  const bool hot = env.h.options.has("hot");
+  const bool churn = env.h.options.has("churn");
   start(env, cache, static_cast<uint32_t>(env.h.rng.range(2, 6)), static_cast<uint32_t>(env.h.rng.range(1, 6)));
+  if (forced) env.clear_counters();
   std::vector<Table> tables;
   for (uint32_t t = 0; t < 6; t++) {
     const uint32_t format = static_cast<uint32_t>(env.h.rng.range(0, 4));
@@ -914,8 +1777,11 @@ void test_random(Env& env) {
     const uint32_t size = mk::row_bytes(format, dim);
     const uint32_t pitch = ((size + 3) / 4) * 4 + 4 * static_cast<uint32_t>(env.h.rng.chance(50) ? 0 : env.h.rng.range(0, 40));
     const Values values = env.h.rng.chance(25) ? Values::kSpecials : Values::kSmall;
-    tables.push_back(env.create_table(200 + 17 * t, env.h.rng.range(1, 400), dim, format, pitch, values,
-                                      env.h.rng.chance(60), 4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
+    uint64_t rows = env.h.rng.range(1, 400);
+    if (hot) rows = 1 + rows % 48;
+    const bool cacheable = env.h.rng.chance(60) || (forced && cache);
+    tables.push_back(env.create_table(200 + 17 * t, rows, dim, format, pitch, values, cacheable,
+                                      4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
   }
   uint64_t rows = 0;
   const uint32_t jobs = static_cast<uint32_t>(env.h.rng.range(6, 12));
@@ -938,9 +1804,21 @@ void test_random(Env& env) {
       env.ring();
       env.h.run(env.h.rng.range(0, 400));
     }
+    if (churn) {
+      env.ring();
+      env.h.run(env.h.rng.range(0, 200));
+      if (env.h.rng.chance(50)) {
+        env.write(reg::kCacheInvalidate, 1);
+      } else {
+        wait_way_change(env);
+        const uint32_t mask = env.h.rng.chance(20) ? 0u : static_cast<uint32_t>(env.h.rng.range(0, 255));
+        env.write(reg::kCacheControl, (mask << 8) | 1u);
+      }
+    }
   }
   env.ring();
   run_and_check(env);
+  env.check_count_bytes("random traffic");
 }
 
 void test_idle(Env& env) {
@@ -963,11 +1841,11 @@ double data_fraction(const ReadSubordinate& port) {
 }
 
 void throughput(Env& env, uint32_t row_format, uint32_t dim, uint32_t bags, uint32_t pooling_factor, bool index64,
-                uint32_t pooling, const char* name, double target) {
+                uint32_t pooling, const char* name, double target, bool cache = false) {
   env.h.set_knobs(knobs_for(env.h.options.get("latency", "perf")));
   target = env.h.options.has("target") ? env.h.options.number("target", 0) / 100.0 : target;
-  start(env);
-  const Table table = env.create_table(300, 1u << 20, dim, row_format, 0, Values::kHashed);
+  start(env, cache);
+  const Table table = env.create_table(300, 1u << 20, dim, row_format, 0, Values::kHashed, cache);
   env.write(reg::kCountClear, 1);
   env.h.row[0].clear_statistics();
   env.h.row[1].clear_statistics();
@@ -986,9 +1864,12 @@ void throughput(Env& env, uint32_t row_format, uint32_t dim, uint32_t bags, uint
   printf("%s: data cycles port 0 %.1f%% port 1 %.1f%% (%llu and %llu beats, %llu cycles)\n", name, 100 * port0,
          100 * port1, (unsigned long long)env.h.row[0].data_cycles, (unsigned long long)env.h.row[1].data_cycles,
          (unsigned long long)(env.h.row[0].last_data_cycle - env.h.row[0].first_request_cycle + 1));
-  printf("%s: stall cycles %llu, most reads in flight %zu and %zu\n", name,
-         (unsigned long long)env.read_counter(reg::kCountStalls), env.h.row[0].max_outstanding,
-         env.h.row[1].max_outstanding);
+  printf("%s: stall cycles %llu, most reads in flight %zu and %zu, R held %llu and %llu cycles, longest %llu and %llu\n",
+         name, (unsigned long long)env.read_counter(reg::kCountStalls), env.h.row[0].max_outstanding,
+         env.h.row[1].max_outstanding, (unsigned long long)env.h.row[0].held_cycles,
+         (unsigned long long)env.h.row[1].held_cycles, (unsigned long long)env.h.row[0].longest_hold,
+         (unsigned long long)env.h.row[1].longest_hold);
+  env.check_count_bytes(name);
   if (target > 0 && (port0 < target || port1 < target))
     fail(format("%s: data-cycle fraction below %.0f%%", name, 100 * target));
 }
@@ -1001,6 +1882,11 @@ void test_perf_fp32_d64(Env& env) { throughput(env, mk::kFp32, 64, 160, 40, fals
 
 void test_perf_single_beat(Env& env) {
   throughput(env, mk::kFp32, 16, 300, 40, true, mk::kWeightedSum, "perf_single_beat", 0);
+}
+
+void test_dr8_miss_bandwidth(Env& env) {
+  // two missing lookups a cycle, one from each port, must not cost row bandwidth
+  throughput(env, mk::kFp16, 128, 100, 40, false, mk::kSum, "dr8_miss_bandwidth", 0.85, true);
 }
 
 void test_traffic_zipf(Env& env) {
@@ -1085,6 +1971,22 @@ const std::map<std::string, TestFunction>& test_registry() {
       {"perf_fp32_d64", test_perf_fp32_d64},
       {"perf_single_beat", test_perf_single_beat},
       {"traffic_zipf", test_traffic_zipf},
+      {"cache_pending_repeat", test_cache_pending_repeat},
+      {"cache_two_port_way", test_cache_two_port_way},
+      {"cache_miss_error", test_cache_miss_error},
+      {"abort_leader_followers", test_abort_leader_followers},
+      {"cache_way_change", test_cache_way_change},
+      {"cache_invalidate_traffic", test_cache_invalidate_traffic},
+      {"m1_fill_cancel", test_m1_fill_cancel},
+      {"m3_same_set_misses", test_m3_same_set_misses},
+      {"m4_way_off_hit", test_m4_way_off_hit},
+      {"dr2_window_recheck", test_dr2_window_recheck},
+      {"dr3_tails", test_dr3_tails},
+      {"dr8_miss_bandwidth", test_dr8_miss_bandwidth},
+      {"counter_stalls", test_counter_stalls},
+      {"counter_clear_qchannel", test_counter_clear_qchannel},
+      {"counter_hits", test_counter_hits},
+      {"cache_way_enable", test_cache_way_enable},
   };
   return tests;
 }
