@@ -82,7 +82,8 @@ the pass limit of a throughput test (0 only reports), and ``+watchdog=N``
 sets the number of cycles without an AXI transfer, while a job is pending,
 after which a test fails as a hang (default 20,000). In a build with
 ``--trace``, ``+vcd=FILE`` writes a waveform of the idle stretch of ``idle``
-and of 2,000 busy cycles of a throughput test, for activity-based power.
+and of 2,000 busy cycles of a throughput test, for activity-based power, and
+``+half_period=N`` sets the waveform time of half a clock cycle (default 1).
 
 Checks
 ------
@@ -558,6 +559,60 @@ Cover points
    * - Every counter above zero before a Q-Channel stop
      - ``counter_clear_qchannel``
 
+Power
+-----
+
+Clock gating and memory enables are checked by a bound checker in every
+top-level test and by three unit testbenches, all run by ``make test``. The
+idle-power figure comes from ``make power``, which is outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Covers
+   * - ``mk_emb_power_chk``
+     - In every top-level test, with ``CLOCK_GATING`` at its reset value: no
+       valid input, no response due (counted at the pins) and no job event
+       reaches a unit whose clock enable is low, and a unit whose enable is
+       low drives no valid, event, log entry or counter pulse. Covers each
+       unit clock stopping.
+   * - ``lanes`` (``dv/unit/lanes``)
+     - Unpack feeding the reduction datapath, one row at a time, counting the
+       clock edges of every lane group on the float, dequantize and FMA
+       paths. The active groups must be exactly those holding elements:
+       2 for FP32 dimension 16, 5 for FP16 dimension 40, 1 for BF16
+       dimension 8, 8 for INT8 dimension 64, 3 for INT8 dimension 24, 8 for
+       INT4 dimension 128, 5 for INT4 dimension 40 and 8 for FP32 dimension
+       100. It fails on a group clocked without a step of the row, a clock on
+       the unpack path the format does not use, more edges than a step's
+       pipeline depth plus one per step, a group with work that is never
+       clocked, and any lane clock while both units are idle.
+   * - ``clock_gate``
+     - One gate and two in series, with random enables. The gated clocks
+       follow the latched enables without glitches, and transfers from
+       ``clk`` to each gated clock, between the two gated clocks and back to
+       ``clk`` take exactly one edge.
+   * - ``ram``, ``ram_asap7`` and the wrapper checkers
+     - Behavioral and macro-tiled wrappers against a shadow memory. In every
+       test that holds a wrapper, a write has a nonzero mask, and with
+       ``MK_ASAP7`` each access enables exactly one bank of macros and no
+       macro is enabled without an access.
+   * - ``make power``
+     - Synthesizes the design with the stock flow, builds a harness that
+       traces the pins and the gated clocks, writes the waveform of the idle
+       stretch of ``idle`` and of 2,000 steady cycles of ``perf_fp16_d128``
+       (``+half_period=1250`` puts it in picoseconds at 400 MHz), and runs
+       OpenSTA ``report_power`` at the slow corner on both. The pins are
+       annotated from the waveform, the output of every clock-gate cell with
+       the measured activity of its gated clock, and OpenSTA propagates the
+       rest. It prints both dynamic powers, their ratio against the target of
+       at most 5%, and for each case the share of pins whose activity was
+       propagated or defaulted rather than annotated, by origin. It fails if
+       a clock-gate cell has no measured activity, if the ratio misses the
+       target or if any step cannot run.
+
 Not covered yet
 ---------------
 
@@ -568,7 +623,6 @@ Not covered yet
 * A quiescence request that meets an APB access in the same cycle.
 * The RTL outputs are compared bit for bit with the model, but the float64
   bound is applied to the model only, not to a dump of an RTL run.
-* Idle-power activity is not produced by these tests.
 * Two hits on one way in one cycle (``cache_two_port_way``) and a hit in the
   bank pipeline when its way is turned off (``m4_way_off_hit``) are made likely
   but cannot be seen at the ports.

@@ -1,10 +1,12 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 
 #include "Vmk_emb.h"
+#include "Vmk_emb__Dpi.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_vcd_c.h"
@@ -73,6 +75,8 @@ uint64_t Options::number(const std::string& key, uint64_t fallback) const {
   return it == values.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
 }
 
+EventPeaks event_peaks;
+
 Knobs knobs_for(const std::string& profile) {
   Knobs knobs;
   if (profile == "zero") {
@@ -117,6 +121,7 @@ Harness::Harness(const Options& options_in, int argc, char** argv)
   top_.reset(new Vmk_emb(context_.get(), "mk_emb"));
   verbose = options.has("verbose");
   watchdog_cycles = options.number("watchdog", watchdog_cycles);
+  half_period_ = options.number("half_period", 1);
   set_knobs(knobs_for(options.get("latency", "short")));
 }
 
@@ -282,14 +287,14 @@ void Harness::check_qchannel() {
 
 void Harness::step() {
   drive_inputs();
-  context_->timeInc(1);
+  context_->timeInc(half_period_);
   top_->clk = 0;
   top_->eval();
   sample_and_check();
 #if VM_TRACE
   if (tracing_) trace_->dump(context_->time());
 #endif
-  context_->timeInc(1);
+  context_->timeInc(half_period_);
   top_->clk = 1;
   top_->eval();
 #if VM_TRACE
@@ -393,32 +398,29 @@ void Harness::apb_abandon() {
   apb_done_ = nullptr;
 }
 
-// the result is taken in the completion callback, because a cycle hook may start the next transfer in the same cycle
-ApbResult Harness::apb_write(uint32_t address, uint32_t data, uint32_t strobe) {
+// a cycle hook may start the next transfer in the cycle this one ends, so the result is kept by the
+// completion callback rather than read back from the driver
+ApbResult Harness::apb_transfer(bool write, uint32_t address, uint32_t data, uint32_t strobe, const char* what) {
   apb_wait_idle();
-  bool done = false;
   ApbResult result;
-  apb_start(true, address, data, strobe, [&](const ApbResult& own) {
-    result = own;
+  bool done = false;
+  apb_start(write, address, data, strobe, [&result, &done](const ApbResult& ended) {
+    result = ended;
     done = true;
   });
-  run_until([&] { return done; }, 20000, "an APB write");
+  run_until([&] { return done || !apb_busy(); }, 20000, what);
+  if (!done) result = apb_result_;
+  return result;
+}
+
+ApbResult Harness::apb_write(uint32_t address, uint32_t data, uint32_t strobe) {
+  const ApbResult result = apb_transfer(true, address, data, strobe, "an APB write");
   if (verbose) printf("[%llu] apb write 0x%04x = 0x%08x%s\n", (unsigned long long)cycle, address, data,
                       result.error ? " (pslverr)" : "");
   return result;
 }
 
-ApbResult Harness::apb_read(uint32_t address) {
-  apb_wait_idle();
-  bool done = false;
-  ApbResult result;
-  apb_start(false, address, 0, 0xF, [&](const ApbResult& own) {
-    result = own;
-    done = true;
-  });
-  run_until([&] { return done; }, 20000, "an APB read");
-  return result;
-}
+ApbResult Harness::apb_read(uint32_t address) { return apb_transfer(false, address, 0, 0, "an APB read"); }
 
 void Harness::set_qreqn(bool value) { qreqn_ = value; }
 
@@ -446,3 +448,12 @@ bool Harness::qactive() const { return qactive_; }
 bool Harness::pready() const { return pready_; }
 
 }  // namespace tb
+
+extern "C" void mk_probe_peak(int unit, int source, int value) {
+  if (unit == 2) {
+    tb::event_peaks.engine_closed = std::max(tb::event_peaks.engine_closed, value);
+  } else if (unit >= 0 && unit < 2 && source >= 0 && source < 4) {
+    int& peak = tb::event_peaks.port[unit][source];
+    peak = std::max(peak, value);
+  }
+}

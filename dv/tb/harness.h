@@ -37,6 +37,17 @@ struct ApbResult {
 // latency profiles named by the test list
 Knobs knobs_for(const std::string& profile);
 
+// largest per-slot job-event counts seen in one cycle, reported by the bound probes
+struct EventPeaks {
+  // [port][source], source 0 the port's discards, 1 and 2 those of its address generator and
+  // reduction datapath, 3 its flagged rows
+  int port[2][4] = {};
+  // bags closed in one cycle as the job engine adds them
+  int engine_closed = 0;
+};
+
+extern EventPeaks event_peaks;
+
 class Harness {
  public:
   Harness(const Options& options, int argc, char** argv);
@@ -99,13 +110,15 @@ class Harness {
   void set_knobs(const Knobs& knobs);
   void finish();
 
-  // waveform of a stretch of the test, for activity-based power; needs a build with --trace and +vcd=FILE
+  // waveform of a stretch of the test, for activity-based power; needs a build with --trace and +vcd=FILE,
+  // and +half_period=N sets the time of half a clock cycle in the waveform's unit (1 by default)
   void trace_start();
   void trace_stop();
 
  private:
   enum class ApbState { kIdle, kSetup, kAccess };
 
+  ApbResult apb_transfer(bool write, uint32_t address, uint32_t data, uint32_t strobe, const char* what);
   void drive_inputs();
   void sample_and_check();
   void check_reset_outputs();
@@ -115,6 +128,7 @@ class Harness {
   std::unique_ptr<Vmk_emb> top_;
   VerilatedVcdC* trace_ = nullptr;
   bool tracing_ = false;
+  uint64_t half_period_ = 1;
   bool rst_n_ = false;
   bool qreqn_ = false;
   uint64_t reset_cycles_ = 0;

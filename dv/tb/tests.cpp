@@ -476,6 +476,47 @@ void test_abort_inflight(Env& env) {
   expect_status(env, victim, mk::kStatusAborted);
 }
 
+// small and empty bags of one job fill the address generator, the reorder buffer and the reduction
+// datapath of both ports when the job is aborted, so that the discards of its bags meet in one cycle;
+// each round aborts at a deeper point, and the largest count seen in one cycle must reach four
+void test_abort_small_bags(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "perf")));
+  start(env);
+  const Table table = env.create_table(91, 4096, 16, mk::kFp32);
+  const Table other = env.create_table(92, 64, 16, mk::kFp32);
+  const uint64_t rounds = env.h.options.number("rounds", 24);
+  for (uint64_t round = 0; round < rounds; round++) {
+    Bags bags(static_cast<uint32_t>(env.h.options.number("bags", 600)));
+    for (auto& bag : bags) {
+      const uint64_t size = env.h.rng.chance(50) ? 0 : env.h.rng.range(1, 3);
+      for (uint64_t i = 0; i < size; i++) bag.push_back(env.h.rng.range(0, table.rows() - 1));
+    }
+    const uint32_t victim = submit(env, spec_for(table, bags));
+    const uint32_t after = submit(env, spec_for(other, env.random_bags(20, 0, 3, other.rows())));
+    const size_t depth = 4 + 4 * round;
+    const uint64_t begin = env.h.cycle;
+    env.h.run_until([&] {
+      return (env.h.row[0].outstanding() >= depth && env.h.row[1].outstanding() >= depth) ||
+             env.h.cycle - begin > 1500;
+    }, 50000, "row reads on both ports");
+    const AbortResult result = env.abort_job(victim);
+    if (result.outcome != reg::kAbortTaken)
+      fail(format("abort of a job of small bags in round %llu: outcome %u", (unsigned long long)round, result.outcome));
+    run_and_check(env);
+    expect_status(env, victim, mk::kStatusAborted);
+    expect_status(env, after, mk::kStatusOk);
+  }
+
+  const EventPeaks& peaks = event_peaks;
+  printf("abort_small_bags: most bags of one slot discarded in a cycle, port 0 %d (address %d, reduction %d), "
+         "port 1 %d (address %d, reduction %d), closed at the job engine %d\n",
+         peaks.port[0][0], peaks.port[0][1], peaks.port[0][2], peaks.port[1][0], peaks.port[1][1], peaks.port[1][2],
+         peaks.engine_closed);
+  const int least = static_cast<int>(env.h.options.number("least_discards", 4));
+  if (std::max(peaks.port[0][0], peaks.port[1][0]) < least)
+    fail(format("no port discarded %d bags of one slot in one cycle", least));
+}
+
 void wait_fetched(Env& env, uint32_t count) {
   env.h.run_until([&] { return env.read(reg::kSqHead) >= count; }, 50000, "descriptor fetches");
   env.h.run(50);
@@ -1855,15 +1896,22 @@ void throughput(Env& env, uint32_t row_format, uint32_t dim, uint32_t bags, uint
   spec.index64 = index64;
   submit(env, spec);
   env.h.run_until([&] { return env.h.row[0].beats_returned > 2000; }, 100000, "steady traffic");
+  const uint64_t window_cycles = env.h.options.number("trace_cycles", 2000);
+  const uint64_t window_start[2] = {env.h.row[0].data_cycles, env.h.row[1].data_cycles};
   env.h.trace_start();
-  env.h.run(env.h.options.number("trace_cycles", 2000));
+  env.h.run(window_cycles);
   env.h.trace_stop();
+  const uint64_t window_beats[2] = {env.h.row[0].data_cycles - window_start[0],
+                                    env.h.row[1].data_cycles - window_start[1]};
   run_and_check(env);
   const double port0 = data_fraction(env.h.row[0]);
   const double port1 = data_fraction(env.h.row[1]);
   printf("%s: data cycles port 0 %.1f%% port 1 %.1f%% (%llu and %llu beats, %llu cycles)\n", name, 100 * port0,
          100 * port1, (unsigned long long)env.h.row[0].data_cycles, (unsigned long long)env.h.row[1].data_cycles,
          (unsigned long long)(env.h.row[0].last_data_cycle - env.h.row[0].first_request_cycle + 1));
+  // the steady window leaves out the first latency and the drain at the end
+  printf("%s: steady window of %llu cycles, port 0 %.1f%% port 1 %.1f%%\n", name, (unsigned long long)window_cycles,
+         100.0 * double(window_beats[0]) / double(window_cycles), 100.0 * double(window_beats[1]) / double(window_cycles));
   printf("%s: stall cycles %llu, most reads in flight %zu and %zu, R held %llu and %llu cycles, longest %llu and %llu\n",
          name, (unsigned long long)env.read_counter(reg::kCountStalls), env.h.row[0].max_outstanding,
          env.h.row[1].max_outstanding, (unsigned long long)env.h.row[0].held_cycles,
@@ -1949,6 +1997,7 @@ const std::map<std::string, TestFunction>& test_registry() {
       {"cq_full", test_cq_full},
       {"abort_running", test_abort_running},
       {"abort_inflight", test_abort_inflight},
+      {"abort_small_bags", test_abort_small_bags},
       {"abort_unfetched", test_abort_unfetched},
       {"abort_held_four", test_abort_held_four},
       {"abort_race", test_abort_race},
