@@ -9,7 +9,7 @@ POWER_CYCLES ?= 2000
 .PHONY: power power_netlist power_activity
 
 power: power_netlist power_activity
-	$(POWER_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES = //p' > $(POWER_BUILD)/libs.txt
+	$(POWER_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(POWER_BUILD)/libs.txt
 	python3 syn/power.py --build $(POWER_BUILD) --netlist $(POWER_NETLIST) \
 	  --libs $(POWER_BUILD)/libs.txt --sdc syn/constraint.sdc --cycles $(POWER_CYCLES)
 

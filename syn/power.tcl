@@ -3,6 +3,8 @@ foreach library [split [string trim $::env(POWER_LIBS)]] {
 }
 read_verilog $::env(POWER_NETLIST)
 link_design mk_emb
+set ::env(DESIGN_NAME) mk_emb
+set ::mk_before_placement 1
 read_sdc $::env(POWER_SDC)
 read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_VCD)
 
