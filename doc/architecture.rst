@@ -461,9 +461,8 @@ epoch travels with a fill. A lookup enters the tag read only when no lookup of
 the same set is in the tag read stage. A way change stops reservations into the
 way at once, lets hits continue, and clears and powers down the way once it
 has no pending line and the bank pipeline is empty. In the window, the compare
-also checks the row in the select stage, and the allocation re-check compares
-the leader's row key as well as its state, because a freed entry index can be
-handed to another row before allocation.
+also checks the row in the select stage, and a match is dropped in every stage
+when its leader is released, so it never names a freed entry.
 
 Each way of the cache data is split into four banks selected by line address
 bits [7:6], like the tags, so the tag-bank arbitration between the ports also

@@ -2,9 +2,10 @@
 -- free, so that states differing only in ring position are one state
 
 const
-  ENTRIES: 3;
+  ENTRIES: 2;
   SLOTS: 2;
   WAYS: 2;
+  PORTS: 2;
 
 type
   row_t: scalarset(2);
@@ -12,6 +13,7 @@ type
   count_t: 0..ENTRIES;
   slot_t: 0..SLOTS-1;
   way_t: 0..WAYS-1;
+  port_t: 0..PORTS-1;
 
   -- a beat of row data, stale once memory has changed under it
   datum_t: record
@@ -29,6 +31,7 @@ type
     youngest: entry_t;
     slot: slot_t;
     fresh: boolean;
+    waiting: boolean;
     reading: boolean;
     reserved: boolean;
     way: way_t;
@@ -39,18 +42,36 @@ type
     data: datum_t;
   end;
 
-  row_stage_t: record
+  compare_stage_t: record
+    valid: boolean;
+    row: row_t;
+  end;
+
+  select_stage_t: record
+    valid: boolean;
+    row: row_t;
+    matched: boolean;
+    ahead: boolean;
+  end;
+
+  allocate_stage_t: record
     valid: boolean;
     row: row_t;
     matched: boolean;
     leader: entry_t;
   end;
 
+  -- port 0 lookups carry their entry, port 1 lookups their own freshness
   lookup_t: record
     valid: boolean;
+    port: port_t;
     entry: entry_t;
     row: row_t;
+    fresh: boolean;
+    hit: boolean;
+    reserved: boolean;
     way: way_t;
+    data: datum_t;
   end;
 
   way_state_t: enum { INVALID, PENDING, VALID };
@@ -60,6 +81,7 @@ type
     tag: row_t;
     data: datum_t;
     cancelled: boolean;
+    other_read: boolean;
   end;
 
   fill_t: record
@@ -81,17 +103,25 @@ var
   window_valid: boolean;
   window_row: row_t;
   window_entry: entry_t;
-  compare: row_stage_t;
-  allocate: row_stage_t;
+  compare: compare_stage_t;
+  select: select_stage_t;
+  allocate: allocate_stage_t;
 
   tag_read: lookup_t;
   tag_compare: lookup_t;
   data_read: lookup_t;
+  output: lookup_t;
   ways: array [way_t] of way_rec_t;
   lru: way_t;
-  fill: fill_t;
+  fills: array [port_t] of fill_t;
+  fill_hold: boolean;
+
+  mask: boolean;
   enabled: array [way_t] of boolean;
   change: change_t;
+  pending_late: boolean;
+
+  update_pending: boolean;
 
 -- helpers
 
@@ -109,10 +139,10 @@ begin
   stage.valid := false;
 end;
 
-procedure clear_row_stage(var stage: row_stage_t);
+procedure clear_fill(var fill: fill_t);
 begin
-  undefine stage;
-  stage.valid := false;
+  undefine fill;
+  fill.valid := false;
 end;
 
 procedure mark_stale(var d: datum_t; r: row_t);
@@ -126,41 +156,62 @@ end;
 
 procedure shift_lookup(var stage: lookup_t);
 begin
-  if stage.valid then
+  if stage.valid & stage.port = 0 then
     assert stage.entry != 0 "lookup in flight for a freed entry";
     stage.entry := stage.entry - 1;
   end;
 end;
 
--- way 0 is the one that software turns off and on
-function may_reserve(w: way_t): boolean;
+procedure stale_lookup(var stage: lookup_t; r: row_t);
 begin
-  return enabled[w] & ways[w].state != PENDING & !(change != IDLE & w = 0);
+  if stage.valid then
+    if stage.port = 1 & stage.row = r then
+      stage.fresh := false;
+    end;
+    mark_stale(stage.data, r);
+  end;
 end;
 
+-- way 0 is the one that software turns off and on
+function reservable(w: way_t): boolean;
+begin
+  if w = 0 then
+    return enabled[0] & mask & change = IDLE;
+  end;
+  return enabled[w];
+end;
+
+-- the lowest empty way first, else the way the lru bit points at
 function victim(): 0..WAYS;
 begin
   for w: way_t do
-    if may_reserve(w) & ways[w].state = INVALID then
+    if reservable(w) & ways[w].state = INVALID then
       return w;
     end;
   end;
-  if may_reserve(lru) then
+  if reservable(lru) & ways[lru].state != PENDING then
     return lru;
   end;
   for w: way_t do
-    if may_reserve(w) then
+    if reservable(w) & ways[w].state != PENDING then
       return w;
     end;
   end;
   return WAYS;
 end;
 
--- a lookup enters the tag read only when the stage ahead has moved on, because the
--- reservation write of that lookup and this read would meet on one set in one cycle
-function set_conflict(): boolean;
+-- port 1 keeps at most one lookup, read or fill in flight
+function other_idle(): boolean;
 begin
-  return tag_read.valid;
+  return !fills[1].valid
+         & !(tag_read.valid & tag_read.port = 1) & !(tag_compare.valid & tag_compare.port = 1)
+         & !(data_read.valid & data_read.port = 1) & !(output.valid & output.port = 1)
+         & forall w: way_t do !(ways[w].state = PENDING & ways[w].other_read) end;
+end;
+
+function bank_empty(): boolean;
+begin
+  return !tag_read.valid & !tag_compare.valid & !data_read.valid;
 end;
 
 procedure write_beat(e: entry_t; d: datum_t);
@@ -173,6 +224,10 @@ begin
   assert isundefined(slots[s].data.row) "beat slot written twice";
   slots[s].data := d;
   entries[e].state := COMPLETE;
+  undefine entries[e].waiting;
+  undefine entries[e].reading;
+  undefine entries[e].reserved;
+  undefine entries[e].way;
 end;
 
 -- the oldest entry leaves, and every reference to a younger one moves down by one
@@ -227,218 +282,405 @@ begin
     end;
   end;
 
+  -- a freed leader has been released, so it holds no window slot and no match
   if window_valid then
     assert window_entry != 0 "window holds a freed leader";
     window_entry := window_entry - 1;
   end;
-  -- a match on the freed entry keeps no leader, which the re-check sees
-  if allocate.valid & allocate.matched & !isundefined(allocate.leader) then
-    if allocate.leader = 0 then
-      undefine allocate.leader;
-    else
-      allocate.leader := allocate.leader - 1;
-    end;
+  if allocate.valid & allocate.matched then
+    assert allocate.leader != 0 "match held on a freed leader";
+    allocate.leader := allocate.leader - 1;
   end;
   shift_lookup(tag_read);
   shift_lookup(tag_compare);
   shift_lookup(data_read);
+  shift_lookup(output);
 
   live := live - 1;
   released := released - 1;
   consumed := consumed - 1;
 end;
 
--- the match stands only while its leader is allocated and not yet released
-function recheck_passes(): boolean;
+-- the reorder buffer takes a follower only while its leader is allocated and not released
+function leader_waiting(l: entry_t): boolean;
 begin
-  if isundefined(allocate.leader) then
-    return false;
-  end;
-  return (entries[allocate.leader].state = ALLOCATED | entries[allocate.leader].state = COMPLETE)
-         & !entries[allocate.leader].follower;
+  return (entries[l].state = ALLOCATED | entries[l].state = COMPLETE) & !entries[l].follower;
 end;
 
--- one clock edge
+-- one clock edge, with the row entering the compare stage, a lookup from port 1 and an
+-- invalidate in the cycle before it, where other_first decides both ties between the ports
 
-procedure clock(has_row: boolean; r: row_t);
+procedure clock(has_row: boolean; r: row_t; has_other: boolean; other_row: row_t;
+                invalidate: boolean; other_first: boolean);
 var
   hit_way: 0..WAYS;
   reserve_way: 0..WAYS;
   pending_match: boolean;
-  admit: boolean;
   tag_written: boolean;
-  hit_data: datum_t;
-  alloc_kind: 0..2;
+  held: boolean;
+  d: datum_t;
   e: entry_t;
-  next_compare: row_stage_t;
-  next_allocate: row_stage_t;
+  oldest: 0..ENTRIES;
+  request: array [port_t] of boolean;
+  winner: 0..PORTS;
+  stall: boolean;
+  writes: array [port_t] of boolean;
+  blocked: array [port_t] of boolean;
+  fire: array [port_t] of boolean;
+  fill_good: array [port_t] of boolean;
+  fill_conflict: boolean;
+  pending_now: boolean;
+  follower: boolean;
+  accept: boolean;
+  insert: boolean;
+  allocate_advance: boolean;
+  select_advance: boolean;
+  compare_advance: boolean;
+  compare_match: boolean;
+  compare_ahead: boolean;
+  use_ahead: boolean;
+  select_stands: boolean;
+  next_compare: compare_stage_t;
+  next_select: select_stage_t;
+  next_allocate: allocate_stage_t;
   next_tag_read: lookup_t;
   next_tag_compare: lookup_t;
   next_data_read: lookup_t;
+  next_output: lookup_t;
 begin
+  clear_lookup(next_output);
   clear_lookup(next_data_read);
   clear_lookup(next_tag_compare);
   clear_lookup(next_tag_read);
   tag_written := false;
+  reserve_way := WAYS;
+  pending_now := ways[0].state = PENDING;
+  held := fill_hold;
 
-  -- hit data read
-  if data_read.valid then
-    assert enabled[data_read.way] "hit read of a powered-down way";
-    hit_data := ways[data_read.way].data;
-    assert !isundefined(hit_data.row) "hit read of a way with no data";
-    write_beat(data_read.entry, hit_data);
+  -- results to the ports
+  if output.valid then
+    if output.port = 0 then
+      e := output.entry;
+      if output.hit then
+        write_beat(e, output.data);
+      else
+        entries[e].reading := true;
+        entries[e].reserved := output.reserved;
+        if output.reserved then
+          entries[e].way := output.way;
+        end;
+      end;
+    else
+      if output.hit then
+        assert output.data.row = output.row "hit returned another row's data";
+        assert !(output.fresh & output.data.stale) "lookup after an invalidate hit older data";
+      elsif output.reserved then
+        assert ways[output.way].state = PENDING "miss reported on a way that is not pending";
+        ways[output.way].other_read := true;
+      end;
+    end;
   end;
 
-  -- tag compare, reservation of a victim with its pending bit
+  -- data read, the line leaving through the ram output register a cycle later
+  if data_read.valid then
+    next_output := data_read;
+    if data_read.hit then
+      assert enabled[data_read.way] "hit read of a powered-down way";
+      d := ways[data_read.way].data;
+      assert !isundefined(d.row) "hit read of a way with no data";
+      next_output.data := d;
+      if ways[data_read.way].state = INVALID then
+        undefine ways[data_read.way].data;
+      end;
+    end;
+  end;
+
+  -- tag compare
   if tag_compare.valid then
     hit_way := WAYS;
     pending_match := false;
     for w: way_t do
-      if enabled[w] & ways[w].state = VALID & ways[w].tag = tag_compare.row then
+      if ways[w].state = VALID & ways[w].tag = tag_compare.row then
         hit_way := w;
       end;
       if ways[w].state = PENDING & ways[w].tag = tag_compare.row then
         pending_match := true;
       end;
     end;
-    e := tag_compare.entry;
+    next_data_read := tag_compare;
+    next_data_read.reserved := false;
     if hit_way != WAYS then
-      next_data_read := tag_compare;
+      next_data_read.hit := true;
       next_data_read.way := hit_way;
       lru := (hit_way + 1) % WAYS;
     else
-      entries[e].reading := true;
-      entries[e].reserved := false;
+      next_data_read.hit := false;
       cover pending_match "miss on a pending line";
       if !pending_match then
         reserve_way := victim();
         if reserve_way != WAYS then
-          ways[reserve_way].state := PENDING;
-          ways[reserve_way].tag := tag_compare.row;
-          undefine ways[reserve_way].data;
-          ways[reserve_way].cancelled := false;
+          next_data_read.reserved := true;
+          next_data_read.way := reserve_way;
           lru := (reserve_way + 1) % WAYS;
           tag_written := true;
-          entries[e].reserved := true;
-          entries[e].way := reserve_way;
         end;
       end;
     end;
   end;
 
-  -- tag read
+  -- tag read, never on the set that a reservation writes in the same cycle
   if tag_read.valid then
     assert !tag_written "tag RAM read and written on one set in one cycle";
     next_tag_compare := tag_read;
   end;
 
-  -- fill, which yields to a hit read of its way
-  if fill.valid & !(data_read.valid & data_read.way = fill.way) then
-    assert ways[fill.way].state = PENDING "fill for a way that is not pending";
-    assert enabled[fill.way] "fill into a powered-down way";
-    if ways[fill.way].cancelled then
-      cover true "fill of a line pending across an invalidate";
-      undefine ways[fill.way];
-      ways[fill.way].state := INVALID;
-    else
-      ways[fill.way].state := VALID;
-      ways[fill.way].data := fill.data;
+  -- fills, which yield to a hit read of their way, one a bank and cycle in turn
+  for p: port_t do
+    writes[p] := false;
+    blocked[p] := false;
+    fill_good[p] := false;
+    if fills[p].valid then
+      fill_good[p] := !ways[fills[p].way].cancelled & !invalidate;
+      writes[p] := !ways[fills[p].way].cancelled;
+      if writes[p] & data_read.valid & data_read.hit & data_read.way = fills[p].way then
+        blocked[p] := true;
+      end;
     end;
-    undefine fill;
-    fill.valid := false;
+  end;
+  fill_conflict := writes[0] & writes[1] & !blocked[0] & !blocked[1];
+  fire[0] := fills[0].valid & !blocked[0] & !(fill_conflict & other_first);
+  fire[1] := fills[1].valid & !blocked[1] & !(fill_conflict & !other_first);
+  cover fill_conflict "fills of both ports in one cycle";
+  fill_hold := blocked[0] | blocked[1];
+
+  -- line state: invalidate and the end of a way change first, then fills and reservations
+  for w: way_t do
+    if ways[w].state = VALID then
+      if invalidate | (change = DRAIN & bank_empty() & w = 0) then
+        d := ways[w].data;
+        undefine ways[w];
+        ways[w].state := INVALID;
+        if next_data_read.valid & next_data_read.hit & next_data_read.way = w then
+          ways[w].data := d;
+        end;
+      end;
+    end;
+  end;
+  for p: port_t do
+    if fire[p] then
+      assert ways[fills[p].way].state = PENDING "fill for a way that is not pending";
+      assert enabled[fills[p].way] "fill into a powered-down way";
+      if fill_good[p] then
+        ways[fills[p].way].state := VALID;
+        ways[fills[p].way].data := fills[p].data;
+        undefine ways[fills[p].way].cancelled;
+        undefine ways[fills[p].way].other_read;
+      else
+        cover true "fill of a line pending across an invalidate";
+        undefine ways[fills[p].way];
+        ways[fills[p].way].state := INVALID;
+      end;
+      clear_fill(fills[p]);
+    end;
+  end;
+  if invalidate then
+    for w: way_t do
+      if ways[w].state = PENDING then
+        ways[w].cancelled := true;
+      end;
+    end;
+  end;
+  if reserve_way != WAYS then
+    ways[reserve_way].state := PENDING;
+    ways[reserve_way].tag := tag_compare.row;
+    undefine ways[reserve_way].data;
+    ways[reserve_way].cancelled := invalidate;
+    ways[reserve_way].other_read := false;
+    cover invalidate "reservation in the cycle of an invalidate";
   end;
 
-  -- way change, applied once the way has no pending line and the bank is empty
-  if change = WAIT_FILLS & ways[0].state != PENDING then
-    change := DRAIN;
-  elsif change = DRAIN & !tag_read.valid & !tag_compare.valid & !data_read.valid then
-    cover ways[0].state = VALID "way turned off with a valid line";
-    undefine ways[0];
-    ways[0].state := INVALID;
+  -- way change, applied once the way has no pending line and every bank is empty
+  if change = IDLE then
+    if mask & !enabled[0] then
+      enabled[0] := true;
+    elsif !mask & enabled[0] then
+      change := WAIT_FILLS;
+      pending_late := pending_now;
+    end;
+  elsif change = WAIT_FILLS then
+    if !pending_late then
+      change := DRAIN;
+      undefine pending_late;
+    else
+      pending_late := pending_now;
+    end;
+  elsif bank_empty() then
+    cover output.valid "way turned off with a hit leaving the output stage";
     enabled[0] := false;
     change := IDLE;
   end;
 
-  -- allocation of a follower if the match still stands, else of a read
-  admit := !set_conflict() & change != DRAIN;
-  alloc_kind := 0;
+  -- arbitration, behind a lookup of the same set in the tag read and a held fill
+  oldest := ENTRIES;
+  for k: entry_t do
+    if oldest = ENTRIES & k < live then
+      if entries[k].state = ALLOCATED & !entries[k].follower & entries[k].waiting then
+        oldest := k;
+      end;
+    end;
+  end;
+  stall := tag_read.valid | held | change = DRAIN;
+  request[0] := oldest != ENTRIES;
+  request[1] := has_other;
+  winner := PORTS;
+  if !stall then
+    if request[0] & request[1] then
+      cover true "bank conflict between the ports";
+      if other_first then
+        winner := 1;
+      else
+        winner := 0;
+      end;
+    elsif request[0] then
+      winner := 0;
+    elsif request[1] then
+      winner := 1;
+    end;
+  end;
+  if winner = 0 then
+    next_tag_read.valid := true;
+    next_tag_read.port := 0;
+    next_tag_read.entry := oldest;
+    next_tag_read.row := entries[oldest].row;
+    entries[oldest].waiting := false;
+  elsif winner = 1 then
+    next_tag_read.valid := true;
+    next_tag_read.port := 1;
+    next_tag_read.row := other_row;
+    next_tag_read.fresh := true;
+  end;
+
+  -- allocation, where the reorder buffer checks the match once more
+  follower := false;
+  accept := false;
   if allocate.valid & live < ENTRIES then
+    if allocate.matched & !invalidate then
+      assert leader_waiting(allocate.leader) "match held on a leader that has been released";
+      assert entries[allocate.leader].row = allocate.row "window match points at another row";
+      follower := true;
+    end;
+    accept := follower | used < SLOTS;
+  end;
+  insert := accept & !follower;
+  if live < ENTRIES then
     e := live;
-    if allocate.matched then
-      if recheck_passes() then
-        assert !isundefined(allocate.leader) "row follows a leader that has been freed";
-        assert entries[allocate.leader].row = allocate.row "window match points at another row";
-        alloc_kind := 1;
-      end;
-      cover alloc_kind = 0 "match dropped by the allocation re-check";
+  end;
+  allocate_advance := !allocate.valid | accept;
+  select_advance := !select.valid | allocate_advance;
+  compare_advance := !compare.valid | select_advance;
+
+  -- compare against the window and the row allocated now, noting a match on the row ahead
+  compare_match := false;
+  compare_ahead := false;
+  if compare.valid & !invalidate then
+    if insert then
+      compare_match := allocate.row = compare.row;
+    elsif window_valid then
+      compare_match := window_row = compare.row;
     end;
-    if alloc_kind = 0 & used < SLOTS & admit then
-      alloc_kind := 2;
+    if allocate_advance then
+      compare_ahead := select.valid & select.row = compare.row;
+    else
+      compare_ahead := allocate.valid & allocate.row = compare.row;
     end;
-    cover alloc_kind = 0 & used < SLOTS & !admit "allocation held by the set-conflict stall";
   end;
 
-  -- compare against the window and the row being allocated
+  -- select, whose slot match is dropped when the slot is overwritten
+  use_ahead := select.valid & select.ahead & insert;
+  cover select.valid & select.matched & insert & !use_ahead "select match dropped by an overwrite";
+  select_stands := select.valid & !invalidate & (use_ahead | (select.matched & !insert));
+
   next_compare := compare;
-  next_allocate := allocate;
-  if !allocate.valid | alloc_kind != 0 then
-    next_allocate := compare;
-    if compare.valid then
-      next_allocate.matched := false;
-      if alloc_kind = 2 & allocate.row = compare.row then
-        next_allocate.matched := true;
-        next_allocate.leader := e;
-      elsif alloc_kind = 1 & allocate.row = compare.row then
-        next_allocate.matched := true;
-        next_allocate.leader := allocate.leader;
-      elsif window_valid then
-        if window_row = compare.row then
-          next_allocate.matched := true;
-          next_allocate.leader := window_entry;
-        end;
-      end;
-      if !next_allocate.matched then
-        undefine next_allocate.leader;
-      end;
-    end;
-    clear_row_stage(next_compare);
+  if compare_advance then
+    undefine next_compare;
+    next_compare.valid := has_row;
     if has_row then
-      next_compare.valid := true;
       next_compare.row := r;
-      next_compare.matched := false;
     end;
   end;
 
-  if alloc_kind != 0 then
+  next_select := select;
+  if select_advance then
+    undefine next_select;
+    next_select.valid := compare.valid;
+    if compare.valid then
+      next_select.row := compare.row;
+      next_select.matched := compare_match;
+      next_select.ahead := compare_ahead;
+    end;
+  elsif select.valid then
+    next_select.matched := select.matched & !insert & !invalidate;
+    next_select.ahead := select.ahead & !invalidate;
+  end;
+
+  next_allocate := allocate;
+  if allocate_advance then
+    undefine next_allocate;
+    next_allocate.valid := select.valid;
+    if select.valid then
+      next_allocate.row := select.row;
+      next_allocate.matched := select_stands;
+      if use_ahead then
+        next_allocate.leader := e;
+        cover true "match on the row allocated in the same cycle";
+      elsif select_stands then
+        next_allocate.leader := window_entry;
+      end;
+    end;
+  elsif allocate.valid & invalidate then
+    next_allocate.matched := false;
+    undefine next_allocate.leader;
+  end;
+
+  if accept then
     undefine entries[e];
     entries[e].state := ALLOCATED;
     entries[e].row := allocate.row;
     entries[e].fresh := true;
     entries[e].reading := false;
     live := live + 1;
-    if alloc_kind = 1 then
+    if follower then
       entries[e].follower := true;
       entries[e].leader := allocate.leader;
       entries[allocate.leader].youngest := e;
     else
       entries[e].follower := false;
       entries[e].slot := used;
+      entries[e].waiting := true;
       slots[used].owner := e;
       used := used + 1;
-      window_valid := true;
-      window_row := allocate.row;
-      window_entry := e;
-      next_tag_read.valid := true;
-      next_tag_read.entry := e;
-      next_tag_read.row := allocate.row;
     end;
   end;
 
+  -- an invalidate wins over the insert of the same cycle
+  if invalidate then
+    window_valid := false;
+    undefine window_row;
+    undefine window_entry;
+    update_pending := false;
+  elsif insert then
+    window_valid := true;
+    window_row := allocate.row;
+    window_entry := e;
+  end;
+
   compare := next_compare;
+  select := next_select;
   allocate := next_allocate;
   tag_read := next_tag_read;
   tag_compare := next_tag_compare;
   data_read := next_data_read;
+  output := next_output;
 
   -- free in order, a leader once its youngest follower is consumed
   if live > 0 & entries[0].state = CONSUMED then
@@ -465,60 +707,110 @@ begin
   window_valid := false;
   undefine window_row;
   undefine window_entry;
-  clear_row_stage(compare);
-  clear_row_stage(allocate);
+  undefine compare;
+  compare.valid := false;
+  undefine select;
+  select.valid := false;
+  undefine allocate;
+  allocate.valid := false;
 
   clear_lookup(tag_read);
   clear_lookup(tag_compare);
   clear_lookup(data_read);
+  clear_lookup(output);
   undefine ways;
   for w: way_t do
     ways[w].state := INVALID;
     enabled[w] := true;
   end;
   lru := 0;
-  undefine fill;
-  fill.valid := false;
+  for p: port_t do
+    clear_fill(fills[p]);
+  end;
+  fill_hold := false;
+
+  mask := true;
   change := IDLE;
+  undefine pending_late;
+  update_pending := false;
 end;
 
-rule "cycle"
-  true
-==>
-var
-  r: row_t;
-begin
-  undefine r;
-  clock(false, r);
-end;
-
-ruleset r: row_t do
-  rule "cycle with a new row"
+ruleset other_first: boolean do
+  rule "cycle"
     true
   ==>
+  var
+    r: row_t;
   begin
-    clock(true, r);
+    undefine r;
+    clock(false, r, false, r, update_pending, other_first);
   end;
 end;
 
--- memory returns a missed read, ahead of or behind the others
+ruleset other_first: boolean; r: row_t do
+  rule "cycle with a new row"
+    true
+  ==>
+  var
+    other: row_t;
+  begin
+    undefine other;
+    clock(true, r, false, other, update_pending, other_first);
+  end;
+end;
+
+ruleset other_first: boolean; other: row_t do
+  rule "cycle with a lookup from port 1"
+    other_idle()
+  ==>
+  var
+    r: row_t;
+  begin
+    undefine r;
+    clock(false, r, true, other, update_pending, other_first);
+  end;
+end;
+
+ruleset other_first: boolean; r: row_t; other: row_t do
+  rule "cycle with a new row and a lookup from port 1"
+    other_idle()
+  ==>
+  begin
+    clock(true, r, true, other, update_pending, other_first);
+  end;
+end;
+
+-- memory returns a missed read, ahead of or behind the others, once the fill queue has room
 
 ruleset e: entry_t do
   rule "read data"
-    entries[e].state = ALLOCATED & entries[e].reading & (!entries[e].reserved | !fill.valid)
+    e < live & entries[e].state = ALLOCATED & !entries[e].follower & entries[e].reading
+    & !fills[0].valid
   ==>
   var
     d: datum_t;
   begin
     d.row := entries[e].row;
     d.stale := false;
-    entries[e].reading := false;
-    write_beat(e, d);
     if entries[e].reserved then
-      fill.valid := true;
-      fill.way := entries[e].way;
-      fill.data := d;
+      fills[0].valid := true;
+      fills[0].way := entries[e].way;
+      fills[0].data := d;
     end;
+    write_beat(e, d);
+  end;
+end;
+
+ruleset w: way_t do
+  rule "read data of port 1"
+    ways[w].state = PENDING & ways[w].other_read & !fills[1].valid
+  ==>
+  begin
+    ways[w].other_read := false;
+    fills[1].valid := true;
+    fills[1].way := w;
+    fills[1].data.row := ways[w].tag;
+    fills[1].data.stale := false;
   end;
 end;
 
@@ -543,13 +835,27 @@ begin
   s := entries[source].slot;
   assert s < used & slots[s].owner = source "row data read from a slot its leader no longer owns";
   assert slots[s].data.row = entries[e].row "row released with another row's data";
-  assert !(entries[e].fresh & slots[s].data.stale) "row requested after an invalidate got older data";
+  assert !(entries[e].fresh & slots[s].data.stale) "row allocated after an invalidate got older data";
   entries[e].state := RELEASED;
+  undefine entries[e].fresh;
+
+  -- the leader's window slot and every match on it are dropped in the release cycle
   if window_valid then
     if window_entry = e then
       window_valid := false;
       undefine window_row;
       undefine window_entry;
+      if select.valid & select.matched then
+        cover true "select match dropped by its leader's release";
+        select.matched := false;
+      end;
+    end;
+  end;
+  if allocate.valid & allocate.matched then
+    if allocate.leader = e then
+      cover true "allocation match dropped by its leader's release";
+      allocate.matched := false;
+      undefine allocate.leader;
     end;
   end;
   released := released + 1;
@@ -567,8 +873,8 @@ end;
 -- software
 
 ruleset r: row_t do
-  rule "table update and invalidate"
-    true
+  rule "table update"
+    !update_pending
   ==>
   begin
     for s: slot_t do
@@ -577,48 +883,29 @@ ruleset r: row_t do
     for w: way_t do
       mark_stale(ways[w].data, r);
     end;
-    mark_stale(fill.data, r);
+    for p: port_t do
+      mark_stale(fills[p].data, r);
+    end;
+    stale_lookup(tag_read, r);
+    stale_lookup(tag_compare, r);
+    stale_lookup(data_read, r);
+    stale_lookup(output, r);
     for e: entry_t do
-      if entries[e].state != FREE then
+      if entries[e].state = ALLOCATED | entries[e].state = COMPLETE then
         if entries[e].row = r then
           entries[e].fresh := false;
         end;
       end;
     end;
-
-    -- a pending line keeps its way until its fill arrives, and then ends invalid
-    for w: way_t do
-      if ways[w].state = VALID then
-        ways[w].state := INVALID;
-        undefine ways[w].tag;
-        if !(data_read.valid & data_read.way = w) then
-          undefine ways[w].data;
-        end;
-      elsif ways[w].state = PENDING then
-        ways[w].cancelled := true;
-      end;
-    end;
-
-    -- windows cleared and matches cancelled
-    window_valid := false;
-    undefine window_row;
-    undefine window_entry;
-    if allocate.valid then
-      allocate.matched := false;
-      undefine allocate.leader;
-    end;
+    update_pending := true;
   end;
 end;
 
-rule "way 0 enable change"
-  change = IDLE
+rule "way 0 mask write"
+  change = IDLE & mask = enabled[0]
 ==>
 begin
-  if enabled[0] then
-    change := WAIT_FILLS;
-  else
-    enabled[0] := true;
-  end;
+  mask := !mask;
 end;
 
 -- properties
@@ -635,9 +922,15 @@ invariant "release order"
     & (e >= released -> (entries[e].state != RELEASED & entries[e].state != CONSUMED))
   end;
 
-invariant "no line stays pending once the port is idle"
-  (live = 0 & !fill.valid) -> forall w: way_t do ways[w].state != PENDING end;
+invariant "a powered-down way holds no line"
+  !enabled[0] -> ways[0].state = INVALID;
 
-liveness "port and bank drain"
-  live = 0 & !compare.valid & !allocate.valid & !tag_read.valid
-  & !tag_compare.valid & !data_read.valid & !fill.valid & change = IDLE;
+invariant "no line stays pending once the ports are idle"
+  (live = 0 & !fills[0].valid & !fills[1].valid & !tag_read.valid & !tag_compare.valid
+   & !data_read.valid & !output.valid)
+  -> forall w: way_t do ways[w].state != PENDING | ways[w].other_read end;
+
+liveness "ports and bank drain"
+  live = 0 & !compare.valid & !select.valid & !allocate.valid & !tag_read.valid
+  & !tag_compare.valid & !data_read.valid & !output.valid & !fills[0].valid & !fills[1].valid
+  & change = IDLE & forall w: way_t do ways[w].state != PENDING end;

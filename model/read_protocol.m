@@ -400,12 +400,12 @@ ruleset r: row_t; j: job_t; id: id_t do
   end;
 end;
 
--- memory returns the next beat of the oldest burst on an ID, the IDs in any order
+-- memory returns the next beat of the oldest burst on an ID, the IDs in any order, and every
+-- beat waits for room in the fill queue whether it has a reservation or not
 
 ruleset id: id_t; failed: boolean do
   rule "read beat"
-    fifos[id].count > 0
-    & (!fill.valid | !fifos[id].items[0].reserved[fifos[id].items[0].first + fifos[id].items[0].received])
+    fifos[id].count > 0 & !fill.valid
   ==>
   var
     burst: burst_t;
