@@ -49,8 +49,9 @@ the specification and do not depend on memory timing.
   cacheable bit, way mask changed at run time, invalidate-all). Hits and
   followers take reorder-buffer entries like reads, so results never depend
   on hits, misses or memory timing.
-- Clock gating of every unit and every lane group, SRAMs enabled only on an
-  access, and cache ways powered down by the way mask.
+- Clock gating of every unit but the register block and the power controller,
+  and of every lane group, SRAMs enabled only on an access, and cache ways
+  powered down by the way mask.
 - Descriptor ring with four job slots, completions in ring order after every
   output write is acknowledged, job and queue abort with held aborts, error
   rules per job (zero and flag, or abort), an error log and counters.
@@ -109,7 +110,7 @@ row port over the cycles from its first read request to its last beat.
 |---|---|---|
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,798 rows from the cache and 4,680 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | not measured (see known issues) | `make power` |
-| 400 MHz on ASAP7 | met before placement: worst setup slack +40.5 ps at the slow corner, hold at the fast corner -2.0 ps (TNS -890.7 ps) on flop-to-macro pins | `make synth` |
+| 400 MHz on ASAP7 | setup met before placement (worst slack +40.5 ps at the slow corner); hold missed by 2.0 ps at the fast corner (TNS -890.7 ps) on flop-to-macro pins, before clock-tree synthesis | `make synth` |
 
 `make synth` synthesizes the full-size design hierarchically with the stock
 flow (each unique module mapped once) and times the netlist with OpenSTA
