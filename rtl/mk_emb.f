@@ -21,6 +21,7 @@ rtl/lib/mk_clock_gate.sv
 rtl/lib/mk_ram_1r1w.sv
 rtl/lib/mk_ram_1rw.sv
 rtl/lib/mk_sync_2ff.sv
+rtl/lib/mk_fifo.sv
 rtl/fp/mk_fp_align.sv
 rtl/fp/mk_fp_dequant.sv
 rtl/fp/mk_fp_divide.sv
@@ -61,7 +62,6 @@ rtl/ctrl/mk_job_engine_check.sv
 rtl/ctrl/mk_job_engine_slot.sv
 rtl/ctrl/mk_out_writer.sv
 rtl/ctrl/mk_out_writer_axi.sv
-rtl/ctrl/mk_out_writer_fifo.sv
 rtl/ctrl/mk_power_ctrl.sv
 rtl/ctrl/mk_regs.sv
 rtl/ctrl/mk_regs_counter.sv

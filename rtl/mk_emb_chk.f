@@ -4,7 +4,6 @@ rtl/ctrl/mk_index_streamer_fetch_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_job_engine_chk.sv
-rtl/ctrl/mk_out_writer_fifo_chk.sv
 rtl/ctrl/mk_power_ctrl_chk.sv
 rtl/ctrl/mk_regs_chk.sv
 rtl/lib/mk_clock_gate_chk.sv
@@ -12,6 +11,7 @@ rtl/lib/mk_ram_1r1w_chk.sv
 rtl/lib/mk_ram_1r1w_bank_chk.sv
 rtl/lib/mk_ram_1rw_chk.sv
 rtl/lib/mk_ram_1rw_bank_chk.sv
+rtl/lib/mk_fifo_chk.sv
 rtl/port/mk_port_chk.sv
 rtl/port/mk_reduce_chk.sv
 rtl/port/mk_rob_chk.sv

@@ -93,7 +93,7 @@ module mk_ctl_axi
           burst: descriptor_read.arburst
       };
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(request_t))
   ) u_ar_slice (
@@ -127,7 +127,7 @@ module mk_ctl_axi
   assign ctl_read.rready = enabled && rst_n && !r_full;
   assign r_accept = ctl_read.rvalid && ctl_read.rready;
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(read_beat_t))
   ) u_r_slice (
@@ -196,7 +196,7 @@ module mk_ctl_axi
           burst: completion_write.awburst
       };
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(request_t))
   ) u_aw_slice (
@@ -264,7 +264,7 @@ module mk_ctl_axi
     end
   end
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(write_beat_t))
   ) u_w_slice (
@@ -295,7 +295,7 @@ module mk_ctl_axi
   assign ctl_write.bready = enabled && rst_n && !b_full;
   assign b_accept = ctl_write.bvalid && ctl_write.bready;
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(response_t))
   ) u_b_slice (

@@ -355,7 +355,7 @@ module mk_out_writer
     end
   end
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(BEAT_FIFO_DEPTH),
       .WIDTH(CTL_DATA_WIDTH + CTL_BEAT_BYTES)
   ) beat_fifo (

@@ -92,7 +92,7 @@ module mk_out_writer_axi
   logic response_pop;
   logic response_error;
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(WRITE_BAG_DEPTH),
       .WIDTH($bits(bag_entry_t))
   ) bag_queue (
@@ -210,7 +210,7 @@ module mk_out_writer_axi
     end
   end
 
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(BURST_QUEUE_DEPTH),
       .WIDTH($bits(burst_entry_t))
   ) burst_queue (
@@ -243,7 +243,7 @@ module mk_out_writer_axi
   end
 
   // response channel, in issue order on one id
-  mk_out_writer_fifo #(
+  mk_fifo #(
       .DEPTH(RESPONSE_QUEUE_DEPTH),
       .WIDTH($bits(response_entry_t))
   ) response_queue (

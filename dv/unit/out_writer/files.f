@@ -10,7 +10,7 @@ rtl/fp/mk_fp_round.sv
 rtl/fp/mk_fp_divide_step.sv
 rtl/fp/mk_fp_divide.sv
 rtl/fp/mk_fp_narrow.sv
-rtl/ctrl/mk_out_writer_fifo.sv
+rtl/lib/mk_fifo.sv
 rtl/ctrl/mk_out_writer_axi.sv
 rtl/ctrl/mk_out_writer.sv
-rtl/ctrl/mk_out_writer_fifo_chk.sv
+rtl/lib/mk_fifo_chk.sv

@@ -1,4 +1,4 @@
-module mk_out_writer_fifo #(
+module mk_fifo #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8
 ) (

@@ -1,4 +1,4 @@
-module mk_out_writer_fifo_chk (
+module mk_fifo_chk (
     input logic clk,
     input logic rst_n,
     input logic push,
@@ -16,7 +16,7 @@ module mk_out_writer_fifo_chk (
 
 endmodule
 
-bind mk_out_writer_fifo mk_out_writer_fifo_chk out_writer_fifo_chk (
+bind mk_fifo mk_fifo_chk u_mk_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),
     .push(push),
