@@ -109,7 +109,7 @@ row port over the cycles from its first read request to its last beat.
 | target | figure | measured by |
 |---|---|---|
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,798 rows from the cache and 4,680 coalesced of 20,000) | `traffic_zipf` in `make test` |
-| Idle power at most 5% of the throughput case | not measured (see known issues) | `make power` |
+| Idle power at most 5% of the throughput case | idle stretch 7.3 mW dynamic (6.4 mW internal, of which 4.3 mW in the macros, and 0.9 mW switching); throughput case not measured, so no ratio (see known issues) | `make power` |
 | 400 MHz on ASAP7 | setup met before placement (worst slack +40.5 ps at the slow corner); hold missed by 2.0 ps at the fast corner (TNS -890.7 ps) on flop-to-macro pins, before clock-tree synthesis | `make synth` |
 
 `make synth` synthesizes the full-size design hierarchically with the stock
@@ -151,7 +151,7 @@ weakness found by review. Failing tests would be listed with their reasons in
 
 | item | reason |
 |---|---|
-| Idle-power target not measured | `make power` wrote both waveforms (the idle stretch of `idle` and 2,000 steady cycles of `perf_fp16_d128`) and annotated all 63 clock gates of the full netlist, but `report_power` on the 3.3-million-cell netlist was still running after 20 minutes at 21.6 GB for the idle case alone on this 24 GB machine and was stopped, so no figure exists. In the traced run every unit and lane-group clock was stopped in every idle cycle. `make power` annotates only the pins and the gated clocks and lets OpenSTA propagate the rest. |
+| Idle-power ratio not measured | `make power` annotated the pins and all 63 clock gates of the full netlist from both waveforms and reported the idle stretch (7.3 mW dynamic, 120 mW with leakage). OpenSTA was killed by the out-of-memory killer at about 22 GB on the throughput case, so the ratio against the 5% target is not known. `make power` annotates only the pins and the gated clocks and lets OpenSTA propagate the rest (about 11 million pins, 0.85 million of them with no origin). In the traced run every unit and lane-group clock was stopped in every idle cycle. |
 | Layout not run | `make pnr` has not been run. The full size is far beyond the 24 GB of the machine, and no reduced layout exists because the sizes are package constants, not parameters of `mk_emb`, so the layout cannot pick a reduced configuration from the same RTL. |
 | Timing before placement only | The figures of `make synth` are for an ideal clock with no wire delay. The smallest setup margin, 40.5 ps on the path from the cache's fill queue to a data-bank macro, may not survive placement. The fast corner misses hold by 2 ps on flop-to-macro data pins with no logic between them, which is left to hold repair in layout. |
 | Synthesis time | `make synth` takes about 35 minutes of Yosys and ABC, which map one module at a time, plus about 11 minutes of timing, against "well under an hour". |
