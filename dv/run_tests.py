@@ -295,9 +295,10 @@ def harness_tests(build_dir):
                   build_dir / "tb" / "tb.build.log")
     binary = build_dir / "tb" / "Vmk_emb"
     tests = []
-    for line in read_lines(ROOT / "dv" / "tb" / "tests.txt"):
-        name, *args = shlex.split(line)
-        tests.append(Test(name, ["tb"], [str(binary), *args], ROOT, build))
+    for listing in sorted((ROOT / "dv" / "tb").glob("tests*.txt")):
+        for line in read_lines(listing):
+            name, *args = shlex.split(line)
+            tests.append(Test(name, ["tb"], [str(binary), *args], ROOT, build))
     return [build], tests
 
 

@@ -9,6 +9,11 @@ namespace tb {
 
 using TestFunction = void (*)(Env&);
 
-const std::map<std::string, TestFunction>& test_registry();
+std::map<std::string, TestFunction>& test_registry();
+
+// a test file of its own registers its tests with a static TestRegistration each
+struct TestRegistration {
+  TestRegistration(const std::string& name, TestFunction function) { test_registry().emplace(name, function); }
+};
 
 }  // namespace tb
