@@ -283,7 +283,11 @@ package mk_pkg;
   localparam logic [15:0] REG_TABLE_BASE = 16'h8000;
   localparam int unsigned TABLE_STRIDE_BYTES = 32;
 
-  localparam logic [31:0] BLOCK_ID = 32'h4D4B_0100;
+  // ID reads the block code ("MK") and the version, 1.0
+  localparam logic [15:0] BLOCK_CODE = 16'h4D4B;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [31:0] BLOCK_ID = {BLOCK_CODE, VERSION_MAJOR, VERSION_MINOR};
 
   // table descriptor words (32-bit word offsets within a table entry)
   localparam int unsigned TABLE_WORD_BASE_LO = 0;

@@ -65,6 +65,19 @@ extern "C" {
 #define MK_EMB_MIN_RING_LOG2 1u
 #define MK_EMB_MAX_RING_LOG2 16u
 
+/* ID */
+#define MK_EMB_ID_CODE_SHIFT 16u
+#define MK_EMB_ID_CODE_MASK 0xFFFF0000u
+#define MK_EMB_ID_MAJOR_SHIFT 8u
+#define MK_EMB_ID_MAJOR_MASK 0x0000FF00u
+#define MK_EMB_ID_MINOR_MASK 0x000000FFu
+#define MK_EMB_BLOCK_CODE 0x4D4Bu
+#define MK_EMB_VERSION_MAJOR 1u
+#define MK_EMB_VERSION_MINOR 0u
+MK_EMB_STATIC_ASSERT(MK_EMB_BLOCK_ID == ((MK_EMB_BLOCK_CODE << MK_EMB_ID_CODE_SHIFT) |
+                                         (MK_EMB_VERSION_MAJOR << MK_EMB_ID_MAJOR_SHIFT) | MK_EMB_VERSION_MINOR),
+                     "ID fields");
+
 /* CONTROL */
 #define MK_EMB_CONTROL_RING_ENABLE (1u << 0)
 
