@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Check pooled bags from the reference model against float64 within the specified bound."""
+"""Check pooled bags against float64 within the specified bound: the reference model's by default,
+or with --rtl FILE the bags that a top-level test dumped from an RTL run."""
 
+import argparse
 import ctypes
 import math
 import pathlib
@@ -101,6 +103,15 @@ def check_bag(row_format, pooling, output_format, values, weights, result):
         column = values[:, e]
         terms = weights * column
         seen = result[e]
+        # a running sum that overflows FP32 gives an infinity, or NaN against an infinite term, even where the
+        # exact result is finite
+        if pooling != MAX and (math.isinf(seen) or math.isnan(seen)):
+            finite = terms[np.isfinite(terms)]
+            if len(finite):
+                running = max(abs(math.fsum(finite[:k + 1])) for k in range(len(finite)))
+                slack = (count + 2) * 2.0 ** -24 * math.fsum(np.abs(finite))
+                if running + slack >= largest(OUT_FP32):
+                    continue
         if np.isnan(terms).any() or (pooling != MAX and np.isposinf(terms).any() and np.isneginf(terms).any()):
             if not math.isnan(seen):
                 return f"element {e}: expected NaN, got {seen}"
@@ -135,7 +146,70 @@ def check_bag(row_format, pooling, output_format, values, weights, result):
     return None
 
 
+def row_values(row_format, dim, raw):
+    """Exact element values of one row, as float64, from its bytes."""
+    raw = np.frombuffer(raw, dtype=np.uint8)
+    if row_format in (FP32, FP16, BF16):
+        dtype = {FP32: np.float32, FP16: np.float16, BF16: ml_dtypes.bfloat16}[row_format]
+        return raw[:row_bytes(row_format, dim)].view(dtype).astype(np.float64)
+    if row_format == INT8:
+        scale, bias = raw[dim:dim + 8].view(np.float32).astype(np.float64)
+        return raw[:dim].astype(np.float64) * scale + bias
+    tail = (dim + 1) // 2
+    scale, bias = raw[tail:tail + 4].view(np.float16).astype(np.float64)
+    codes = np.empty(2 * tail, dtype=np.uint8)
+    codes[0::2] = raw[:tail] & 0xF
+    codes[1::2] = raw[:tail] >> 4
+    return codes[:dim].astype(np.float64) * scale + bias
+
+
+def check_dump(path):
+    """Each line: format, pooling, output format, dim, count, weights, rows ('-' for a zeroed row), output."""
+    failures = 0
+    checked = 0
+    lines = pathlib.Path(path).read_text().splitlines()
+    for number, line in enumerate(lines, 1):
+        fields = line.split()
+        if len(fields) != 8:
+            print(f"  line {number}: cannot parse")
+            failures += 1
+            continue
+        row_format, pooling, output_format, dim, count = (int(field) for field in fields[:5])
+        result = decode(bytes.fromhex(fields[7]), output_format, dim)
+        checked += 1
+        name = (f"line {number}: {FORMAT_NAMES[row_format]} {POOLING_NAMES[pooling]} "
+                f"-> {OUTPUT_NAMES[output_format]} dim {dim} n {count}")
+        if count == 0:
+            if np.any(result != 0) or np.any(np.signbit(result)):
+                failures += 1
+                print(f"  {name}: empty bag not +0.0")
+            continue
+        weights = np.array([int(word, 16) for word in fields[5].split(",")], dtype=np.uint32)
+        weights = weights.view(np.float32).astype(np.float64)
+        values = np.zeros((count, dim), dtype=np.float64)
+        for k, row in enumerate(fields[6].split(",")):
+            if row != "-":
+                values[k] = row_values(row_format, dim, bytes.fromhex(row))
+        problem = check_bag(row_format, pooling, output_format, values, weights, result)
+        if problem:
+            failures += 1
+            if failures <= 10:
+                print(f"  {name}: {problem}")
+    print(f"check_pooling: {checked} RTL bags from {path}, {failures} outside the bound")
+    if failures or not checked:
+        print("check_pooling: FAIL")
+        return 1
+    print("check_pooling: PASS")
+    return 0
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rtl", help="bags dumped from an RTL run")
+    arguments = parser.parse_args()
+    if arguments.rtl:
+        with np.errstate(invalid="ignore", over="ignore"):
+            return check_dump(arguments.rtl)
     rng = np.random.default_rng(4242)
     failures = 0
     checked = 0

@@ -119,6 +119,8 @@ void Env::reset_bookkeeping() {
   alternatives_.clear();
   chosen_.clear();
   outputs_.clear();
+  overlay_.clear();
+  burst_jobs_.clear();
   writes_pending_.clear();
   writes_seen_.clear();
   abort_cycle_.clear();
@@ -301,7 +303,7 @@ void Env::register_outputs(uint32_t seq, const mk::JobDescriptor& d) {
     region.seq = seq;
     region.bag = b;
     region.writes.assign(bytes, 0);
-    outputs_[d.output_base + uint64_t(b) * d.output_stride] = std::move(region);
+    (overlapping_outputs ? overlay_ : outputs_)[d.output_base + uint64_t(b) * d.output_stride] = std::move(region);
   }
 }
 
@@ -403,12 +405,47 @@ void Env::wait_all(uint64_t limit) {
 }
 
 Env::OutputRegion* Env::region_at(uint64_t address, uint64_t* region_base) {
-  auto it = outputs_.upper_bound(address);
-  if (it == outputs_.begin()) return nullptr;
+  return region_in(outputs_, address, region_base);
+}
+
+Env::OutputRegion* Env::region_in(std::map<uint64_t, OutputRegion>& regions, uint64_t address,
+                                  uint64_t* region_base) {
+  auto it = regions.upper_bound(address);
+  if (it == regions.begin()) return nullptr;
   --it;
   if (address >= it->second.end) return nullptr;
   if (region_base) *region_base = it->first;
   return &it->second;
+}
+
+const uint8_t* Env::expected_byte(const OutputRegion& region, uint64_t offset) const {
+  auto it = alternatives_.find(region.seq);
+  if (it == alternatives_.end() || it->second.empty()) return nullptr;
+  const auto& outputs = it->second.front().outputs;
+  if (region.bag >= outputs.size() || offset >= outputs[region.bag].bytes.size()) return nullptr;
+  return &outputs[region.bag].bytes[offset];
+}
+
+// a byte shared by two vectors belongs to the one whose data it carries
+Env::OutputRegion* Env::region_for_write(uint64_t address, uint8_t data, uint64_t* region_base) {
+  uint64_t base = 0;
+  uint64_t overlay_base = 0;
+  OutputRegion* region = region_in(outputs_, address, &base);
+  OutputRegion* overlay = region_in(overlay_, address, &overlay_base);
+  if (!overlay || !region) {
+    *region_base = overlay ? overlay_base : base;
+    return overlay ? overlay : region;
+  }
+  const uint8_t* expected = expected_byte(*region, address - base);
+  const uint8_t* overlay_expected = expected_byte(*overlay, address - overlay_base);
+  const bool first = expected && *expected == data;
+  const bool second = overlay_expected && *overlay_expected == data;
+  if (!first && !second)
+    fail(format("output byte 0x%llx, shared by job %u bag %u and job %u bag %u, written with 0x%02x, the byte of "
+                "neither", (unsigned long long)address, region->seq, region->bag, overlay->seq, overlay->bag, data));
+  const bool take_overlay = !first || (second && region->writes[address - base] != 0);
+  *region_base = take_overlay ? overlay_base : base;
+  return take_overlay ? overlay : region;
 }
 
 void Env::on_control_read(const ReadBurst& burst) {
@@ -450,7 +487,7 @@ void Env::on_write_data(WriteBurst& burst) {
       if (!(burst.strobes[beat] >> lane & 1)) continue;
       const uint64_t address = lane_base + lane;
       uint64_t base = 0;
-      OutputRegion* region = region_at(address, &base);
+      OutputRegion* region = region_for_write(address, burst.data[32 * beat + lane], &base);
       if (!region) fail(format("output write to 0x%llx outside every output vector", (unsigned long long)address));
       if (++region->writes[address - base] > 1)
         fail(format("output byte 0x%llx of job %u bag %u written twice", (unsigned long long)address, region->seq,
@@ -458,6 +495,7 @@ void Env::on_write_data(WriteBurst& burst) {
       jobs.insert(region->seq);
     }
   }
+  burst_jobs_[burst.accept_cycle] = jobs;
   for (uint32_t seq : jobs) {
     writes_pending_[seq]++;
     writes_seen_[seq]++;
@@ -473,16 +511,11 @@ void Env::on_write_response(const WriteBurst& burst, uint64_t cycle) {
     if (burst.response == 0) record_ack_cycles_.push_back(cycle);
     return;
   }
-  std::set<uint32_t> jobs;
-  for (uint32_t beat = 0; beat < burst.beats; beat++) {
-    const uint64_t lane_base = burst.beat_address(beat) & ~31ull;
-    for (uint32_t lane = 0; lane < 32; lane++)
-      if (burst.strobes[beat] >> lane & 1) {
-        OutputRegion* region = region_at(lane_base + lane, nullptr);
-        if (region) jobs.insert(region->seq);
-      }
-  }
-  for (uint32_t seq : jobs) writes_pending_[seq]--;
+  // the jobs a burst was counted against when its data came
+  auto owners = burst_jobs_.find(burst.accept_cycle);
+  if (owners == burst_jobs_.end()) return;
+  for (uint32_t seq : owners->second) writes_pending_[seq]--;
+  burst_jobs_.erase(owners);
 }
 
 AbortResult Env::abort_job(uint32_t seq) {
@@ -557,6 +590,16 @@ const mk::JobPrediction* Env::matching(uint32_t seq, const mk::CompletionRecord&
   return nullptr;
 }
 
+bool Env::outputs_match(const mk::JobPrediction& p) {
+  for (const mk::BagOutput& out : p.outputs) {
+    if (out.write_error) continue;
+    std::vector<uint8_t> seen(out.bytes.size());
+    h.memory.read(out.address, seen.data(), seen.size());
+    if (seen != out.bytes) return false;
+  }
+  return true;
+}
+
 void Env::check_outputs(const mk::JobPrediction& p) {
   const uint32_t element_bytes = mk::output_element_bytes(p.descriptor.output_format());
   for (size_t b = 0; b < p.outputs.size(); b++) {
@@ -566,10 +609,24 @@ void Env::check_outputs(const mk::JobPrediction& p) {
     h.memory.read(out.address, seen.data(), seen.size());
     uint64_t base = 0;
     OutputRegion* region = region_at(out.address, &base);
+    std::map<uint64_t, OutputRegion>* others = &overlay_;
+    if (!region || base != out.address || region->seq != p.seq) {
+      region = region_in(overlay_, out.address, &base);
+      others = &outputs_;
+    }
     if (region)
       for (size_t i = 0; i < region->writes.size(); i++)
         if (region->writes[i] != 1)
           fail(format("job %u bag %zu: output byte %zu written %u times", p.seq, b, i, region->writes[i]));
+
+    // a byte shared with a vector of another job may hold that job's byte, since the order is free
+    for (size_t i = 0; i < seen.size(); i++) {
+      if (seen[i] == out.bytes[i]) continue;
+      uint64_t other_base = 0;
+      const OutputRegion* other = region_in(*others, out.address + i, &other_base);
+      const uint8_t* other_byte = other ? expected_byte(*other, out.address + i - other_base) : nullptr;
+      if (other && other->seq != p.seq && other_byte && *other_byte == seen[i]) seen[i] = out.bytes[i];
+    }
     if (seen == out.bytes) continue;
     std::string detail;
     int shown = 0;
@@ -730,6 +787,11 @@ void Env::release_outputs(uint32_t seq) {
   for (auto& alternative : alternatives_.at(seq)) alternative.outputs.clear();
 }
 
+void Env::set_alternatives(uint32_t seq, std::vector<mk::JobPrediction> alternatives) {
+  if (alternatives.empty()) fail(format("job %u given no allowed outcome", seq));
+  alternatives_.at(seq) = std::move(alternatives);
+}
+
 void Env::clear_counters() {
   if (h.row[0].outstanding() || h.row[1].outstanding()) fail("counters cleared with row reads outstanding");
   write(reg::kCountClear, 1);
@@ -753,14 +815,24 @@ void Env::check_all(bool check_log_contents) {
     std::string why;
     const mk::JobPrediction* p = matching(record.seq, record, &why);
     if (!p) fail(format("completion record %s: %s", record.text().c_str(), why.c_str()));
-    chosen_[record.seq] = p;
     const uint32_t code = record.code();
-    if (code == mk::kStatusOk || code == mk::kStatusOkFlagged || code == mk::kStatusWriteError) check_outputs(*p);
+
+    // of several outcomes with the same record, the one whose outputs memory holds
+    const bool written = code == mk::kStatusOk || code == mk::kStatusOkFlagged || code == mk::kStatusWriteError;
+    if (written && !outputs_match(*p))
+      for (const mk::JobPrediction& alternative : alternatives_.at(record.seq))
+        if (alternative.check_record(record).empty() && outputs_match(alternative)) {
+          p = &alternative;
+          break;
+        }
+    chosen_[record.seq] = p;
+    if (written) check_outputs(*p);
     if (code == mk::kStatusInvalid)
-      for (const auto& [base, region] : outputs_)
-        if (region.seq == record.seq)
-          for (uint8_t count : region.writes)
-            if (count) fail(format("invalid job %u wrote output bytes", record.seq));
+      for (const auto* regions : {&outputs_, &overlay_})
+        for (const auto& [base, region] : *regions)
+          if (region.seq == record.seq)
+            for (uint8_t count : region.writes)
+              if (count) fail(format("invalid job %u wrote output bytes", record.seq));
   }
   for (const auto& [seq, pending] : writes_pending_)
     if (pending != 0) fail(format("job %u has %d output writes without a response", seq, pending));

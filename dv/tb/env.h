@@ -152,6 +152,8 @@ class Env {
   const mk::JobPrediction& prediction(uint32_t seq) const { return alternatives_.at(seq).front(); }
   // outputs of a job whose rows changed in memory under it are undefined; its record is still checked
   void release_outputs(uint32_t seq);
+  // every outcome allowed for a posted job, for example each mix of old and new table words
+  void set_alternatives(uint32_t seq, std::vector<mk::JobPrediction> alternatives);
 
   // aborts
   AbortResult abort_job(uint32_t seq);
@@ -181,11 +183,15 @@ class Env {
   size_t failed_record_writes = 0;
   void set_cq_head(uint32_t value);
   uint64_t sq_base() const { return sq_base_; }
+  uint64_t cq_base() const { return cq_base_; }
   uint32_t sq_size() const { return 1u << sq_log_; }
   uint32_t cq_size() const { return 1u << cq_log_; }
   void reset_bookkeeping();
   // fail on any read of these ranges (arrays of a job aborted before its fetch)
   void forbid_reads(uint64_t base, uint64_t size) { forbidden_reads_.push_back({base, size}); }
+  // outputs of jobs posted while this is set may overlap those of jobs posted without it, and each
+  // byte they share must end as the byte of one of the two
+  bool overlapping_outputs = false;
 
  private:
   struct OutputRegion {
@@ -201,6 +207,10 @@ class Env {
   void consume_hook();
   void register_outputs(uint32_t seq, const mk::JobDescriptor& descriptor);
   OutputRegion* region_at(uint64_t address, uint64_t* region_base);
+  OutputRegion* region_in(std::map<uint64_t, OutputRegion>& regions, uint64_t address, uint64_t* region_base);
+  OutputRegion* region_for_write(uint64_t address, uint8_t data, uint64_t* region_base);
+  const uint8_t* expected_byte(const OutputRegion& region, uint64_t offset) const;
+  bool outputs_match(const mk::JobPrediction& prediction);
   const mk::JobPrediction* matching(uint32_t seq, const mk::CompletionRecord& record, std::string* why) const;
   void check_outputs(const mk::JobPrediction& prediction);
 
@@ -223,6 +233,8 @@ class Env {
   std::map<uint32_t, std::vector<mk::JobPrediction>> alternatives_;
   std::map<uint32_t, const mk::JobPrediction*> chosen_;
   std::map<uint64_t, OutputRegion> outputs_;
+  std::map<uint64_t, OutputRegion> overlay_;
+  std::map<uint64_t, std::set<uint32_t>> burst_jobs_;
   std::map<uint32_t, int> writes_pending_;
   std::map<uint32_t, int> writes_seen_;
   std::map<uint32_t, uint64_t> abort_cycle_;

@@ -457,3 +457,33 @@ extern "C" void mk_probe_peak(int unit, int source, int value) {
     peak = std::max(peak, value);
   }
 }
+
+namespace tb {
+
+std::map<std::string, RobBeats> rob_beats;
+
+namespace {
+const Harness* rob_beats_harness = nullptr;
+}  // namespace
+
+void start_rob_beats(const Harness& harness) {
+  rob_beats.clear();
+  rob_beats_harness = &harness;
+}
+
+}  // namespace tb
+
+extern "C" void mk_probe_rob_event(const char* path, int kind) {
+  if (!tb::rob_beats_harness) return;
+  const uint64_t cycle = tb::rob_beats_harness->cycle;
+  tb::RobBeats& beats = tb::rob_beats[path];
+  if (kind == 0) {
+    if (!beats.requested) {
+      beats.requested = true;
+      beats.first_request = cycle;
+    }
+  } else if (beats.requested) {
+    beats.last_release = cycle;
+    beats.released++;
+  }
+}

@@ -98,6 +98,7 @@ class Harness {
   bool qdeny() const;
   bool qactive() const;
   bool pready() const;
+  const AddressChannel& write_address() const { return aw_; }
 
   // watchdog: fails a test when no AXI transfer happens for this long while work is pending
   uint64_t watchdog_cycles = 20000;
@@ -160,5 +161,19 @@ class Harness {
   bool previous_qdeny_ = false;
   bool previous_irq_ = false;
 };
+
+// beats each reorder buffer releases to unpack, reported by its bound probe and keyed by its
+// instance path; the window runs from the first row request after the start to the last release,
+// in cycles of the harness
+struct RobBeats {
+  bool requested = false;
+  uint64_t first_request = 0;
+  uint64_t last_release = 0;
+  uint64_t released = 0;
+};
+
+extern std::map<std::string, RobBeats> rob_beats;
+
+void start_rob_beats(const Harness& harness);
 
 }  // namespace tb

@@ -23,6 +23,12 @@ module mk_rob_probe #(
     input logic rready
 );
 
+  // the harness stamps each event with its own cycle, because this clock stops while the port idles
+  import "DPI-C" function void mk_probe_rob_event(
+    input string path,
+    input int kind
+  );
+
   longint unsigned active;
   longint unsigned accepted;
   longint unsigned starved;
@@ -40,6 +46,9 @@ module mk_rob_probe #(
   longint unsigned full_allocated_sum;
   longint unsigned full_released_sum;
 
+  logic previous_row_valid;
+  string path;
+
   logic busy;
   logic [POINTER_WIDTH-1:0] allocated;
   logic [POINTER_WIDTH-1:0] released;
@@ -49,6 +58,19 @@ module mk_rob_probe #(
   assign allocated = alloc_pointer - release_pointer;
   assign released = release_pointer - consume_pointer;
   assign consumed = consume_pointer - free_pointer;
+
+  initial path = $sformatf("%m");
+
+  // report each new row request and each beat released to unpack
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_row_valid <= 1'b0;
+    end else begin
+      previous_row_valid <= row_valid;
+      if (row_valid && !previous_row_valid) mk_probe_rob_event(path, 0);
+      if (beat_valid && beat_ready) mk_probe_rob_event(path, 1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
