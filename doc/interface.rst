@@ -726,7 +726,10 @@ response on any of its beats is treated as failed. When several rows share one
 read through coalescing, each row applies its own job's rule.
 
 An aborted job issues no new row read and no new output write after the abort
-is taken. Its reads already issued complete and their data is discarded. Its
+is taken. The only exception is a row that already holds a reorder-buffer entry
+when the abort is taken and whose read request is still waiting to issue, for
+example while ``arready`` is low or a cache lookup is in progress. Such a read
+is issued. Its reads already issued complete and their data is discarded. Its
 output writes already issued complete. Its completion record, with the status
 of the first cause, is written once its reads have drained and its issued
 writes have their responses, in sequence order with the other records. The

@@ -96,8 +96,10 @@ module mk_rob #(
   logic [13:0] tail_position;
   logic [1:0] tail_kind;
 
+  // A row of a job aborted while it waited for allocation is not read. Rows behind the request
+  // queue saw the abort too late to be turned into zero rows there.
   assign request = row.request;
-  assign no_beats = request.zero || request.marker;
+  assign no_beats = request.zero || request.marker || jobs.aborted[request.slot];
   assign span_beats = BEATS_WIDTH'((14'(request.address[5:0]) + 14'(request.bytes) - 14'd1) >> 6);
   assign need_beats = no_beats ? '0 : span_beats + 1'b1;
   assign entries_full = alloc_pointer == {~free_pointer[ENTRY_WIDTH], free_pointer[ENTRY_WIDTH-1:0]};
@@ -145,7 +147,7 @@ module mk_rob #(
           bytes: request.bytes,
           format: request.format,
           weight: request.weight,
-          zero: request.zero,
+          zero: no_beats && !request.marker,
           marker: request.marker
       };
 

@@ -13,6 +13,7 @@ module mk_rob_chk #(
     input logic                                        row_ready,
     input mk_pkg::row_request_t                        row_request,
     input logic                                        row_follower,
+    input logic                                        row_aborted,
     input logic                                        release_valid,
     input logic                 [     ENTRY_WIDTH-1:0] release_entry,
     input logic                                        accept,
@@ -98,7 +99,7 @@ module mk_rob_chk #(
   entry_t consumed_entry;
   entry_t leader;
 
-  assign expected_beats = row_request.zero || row_request.marker ? '0 :
+  assign expected_beats = row_request.zero || row_request.marker || row_aborted ? '0 :
       BEATS_WIDTH'((14'(row_request.address[5:0]) + 14'(row_request.bytes) + 14'd63) >> 6);
   assign owned_beats = row_follower ? '0 : expected_beats;
   assign consume = beat_valid && beat_ready && beat_last;
@@ -291,7 +292,7 @@ module mk_rob_chk #(
   follower_only_on_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_follower |-> row_valid && row_request.leader_valid &&
-      !row_request.zero && !row_request.marker);
+      !row_request.zero && !row_request.marker && !row_aborted);
 
   // cache lookups and the write port
   lookup_held :
@@ -369,6 +370,7 @@ bind mk_rob mk_rob_chk #(
     .row_ready(row.ready),
     .row_request(row.request),
     .row_follower(row.follower),
+    .row_aborted(jobs.aborted[row.request.slot]),
     .release_valid(row.release_valid),
     .release_entry(row.release_entry[ENTRY_WIDTH-1:0]),
     .accept(accept),

@@ -356,13 +356,18 @@ module tb_rob #(
         int unsigned entry;
         int unsigned leader;
         bit expect_follower;
-        beats  = row_beat_count(row.request);
+        row_request_t taken;
+
+        // a row of an aborted job is taken as a zero row and not read
+        taken = row.request;
+        if (jobs.aborted[taken.slot] && !taken.marker) taken.zero = 1'b1;
+        beats  = row_beat_count(taken);
         entry  = int'(row.entry);
         leader = int'(row.request.leader) % ENTRIES;
         if (entry >= ENTRIES || entry_in_use[entry]) begin
           $fatal(1, "entry %0d allocated while in use", row.entry);
         end
-        expect_follower = row.request.leader_valid && !entry_released[leader] &&
+        expect_follower = row.request.leader_valid && !taken.zero && !entry_released[leader] &&
             !(row.release_valid && int'(row.release_entry) == leader);
         if (row.follower != expect_follower) begin
           $fatal(1, "row at %h with leader %0d (valid %0d): follower %0d, expected %0d",
@@ -376,7 +381,7 @@ module tb_rob #(
         follower_count[entry] = 0;
         entry_follows[entry] = row.follower;
         entry_leader[entry] = row.request.leader;
-        entry_request[entry] = row.request;
+        entry_request[entry] = taken;
         entry_hits[entry] = 0;
         entry_beats[entry] = beats;
         key_valid[entry] = !row.follower && beats != 0;
@@ -388,7 +393,7 @@ module tb_rob #(
           recent_leaders.push_back(row.entry);
           if (recent_leaders.size() > 32) void'(recent_leaders.pop_front());
         end
-        expected.push_back('{request: row.request, entry: row.entry,
+        expected.push_back('{request: taken, entry: row.entry,
                            aborted: jobs.aborted[row.request.slot],
                            toggles: toggles[row.request.slot]});
         accepted_rows++;
@@ -397,7 +402,7 @@ module tb_rob #(
         if (entries_in_flight > max_entries) max_entries = entries_in_flight;
         if (beats_in_flight > max_beats) max_beats = beats_in_flight;
         if (beats > 0 && int'(row.request.address[11:6]) + beats > 64) split_rows++;
-        if (row.request.format inside {FORMAT_INT8, FORMAT_INT4} && !row.request.zero &&
+        if (row.request.format inside {FORMAT_INT8, FORMAT_INT4} && !taken.zero &&
             !row.request.marker) begin
           address_t tail_first;
           address_t tail_last;
