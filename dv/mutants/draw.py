@@ -11,7 +11,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "mutants.tsv"
 RANDOM_SOURCE = HERE / "random_source"
-FOLDERS = ("rtl/port", "rtl/ctrl", "rtl/fp", "rtl/lib", "rtl/cache")
+FOLDERS = ("rtl/port", "rtl/ctrl", "rtl/fp", "rtl/lib", "rtl/cache", "rtl/top")
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
 CONTROL_LINES = 15
@@ -22,6 +22,7 @@ UNITS = (
     ("mk_ram_*", "ram", "ram"),
     ("mk_clock_gate*", "clock_gate", "clock_gate"),
     ("mk_sync_2ff*", "sync", "sync"),
+    ("mk_fifo*", "fifo", "fifo"),
     ("mk_fp_fma*", "fp_fma", "fp_fma"),
     ("mk_fp_lzc*", "fp_fma", "fp_fma"),
     ("mk_fp_align*", "fp_fma", "fp_fma"),
@@ -38,7 +39,8 @@ UNITS = (
     ("mk_job_engine*", "job_engine", "job_engine"),
     ("mk_out_writer*", "out_writer", "out_writer"),
     ("mk_regs*", "regs", "regs"),
-    ("mk_power_ctrl*", "power_ctrl", "qchannel"),
+    ("mk_power_ctrl*", "power_ctrl", "power_ctrl"),
+    ("mk_emb*", "emb", "qchannel"),
 )
 
 CONTROL_NAME = re.compile(
@@ -347,6 +349,7 @@ def candidates(path):
             for entry in found:
                 if entry["line"] == number:
                     entry["kind"] = "control" if control else "datapath"
+                    entry["assigned"] = assigned
 
     for number, (text, original) in enumerate(zip(code, raw), start=1):
         stripped = text.strip()
@@ -447,6 +450,7 @@ def candidates(path):
     for entry in found:
         if entry["kind"] is None:
             entry["kind"] = "datapath"
+        entry.setdefault("assigned", [])
     return found
 
 
@@ -479,20 +483,43 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the lines for one-line RTL mutants.")
     parser.add_argument("--append", type=int, default=0,
                         help="add this many rows to an existing table, half of each kind")
-    parser.add_argument("--files", nargs="+", default=[], metavar="PATTERN",
-                        help="draw only from files whose path matches one of these patterns")
+    parser.add_argument("--control", type=int, default=None, metavar="N",
+                        help="control rows of an appended draw, half of them if not given")
+    parser.add_argument("--files", nargs="+", default=[], metavar="PATTERN[:REGEX]",
+                        help="draw only from files whose path matches one of these patterns, "
+                        "and from a pattern with a regular expression only the lines of "
+                        "statements that assign a matching name")
+    parser.add_argument("--weighted", action="store_true",
+                        help="give each row to the unit whose share of the table is furthest "
+                        "below its share of the candidate lines")
     parser.add_argument("--list", action="store_true", help="print every candidate line and stop")
     args = parser.parse_args()
 
-    pool = []
+    selections = []
+    for argument in args.files:
+        pattern, _, expression = argument.partition(":")
+        selections.append((pattern, re.compile(expression) if expression else None))
+
+    def chosen(relative, entry):
+        if not selections:
+            return True
+        for pattern, expression in selections:
+            if not fnmatch.fnmatchcase(relative, pattern):
+                continue
+            if expression is None or any(expression.search(name) for name in entry["assigned"]):
+                return True
+        return False
+
+    pool, lines_of_unit, unit_of_file = [], {}, {}
     for path in unit_files():
         relative = path.relative_to(ROOT).as_posix()
-        if args.files and not any(fnmatch.fnmatchcase(relative, pattern) for pattern in args.files):
-            continue
         unit, test = unit_of(path)
+        unit_of_file[relative] = unit
         for entry in candidates(path):
-            entry["unit"], entry["test"] = unit, test
-            pool.append(entry)
+            lines_of_unit[unit] = lines_of_unit.get(unit, 0) + 1
+            if chosen(relative, entry):
+                entry["unit"], entry["test"] = unit, test
+                pool.append(entry)
     if args.list:
         for entry in pool:
             print(f"{entry['file']}:{entry['line']}\t{entry['kind']}\t{entry['operator']}\t"
@@ -505,7 +532,11 @@ def main():
         return 1
     wanted = {"control": CONTROL_LINES, "datapath": DATAPATH_LINES}
     if args.append:
-        wanted = {"control": args.append - args.append // 2, "datapath": args.append // 2}
+        control = args.append - args.append // 2 if args.control is None else args.control
+        if not 0 <= control <= args.append:
+            print(f"--control {control} is outside 0 to {args.append}")
+            return 1
+        wanted = {"control": control, "datapath": args.append - control}
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
 
@@ -531,6 +562,32 @@ def main():
                     drawn.append(entry)
                     wanted[entry["kind"]] -= 1
                     break
+    if args.weighted:
+        # Each row goes to the unit whose rows fall furthest below its share of the candidate
+        # lines, ties to the unit that comes first in the shuffle, and takes that unit's next line
+        # of a wanted kind in shuffle order.
+        rows_of_unit = {}
+        for row in rows:
+            unit = unit_of_file.get(row["file"], unit_of(ROOT / row["file"])[0])
+            rows_of_unit[unit] = rows_of_unit.get(unit, 0) + 1
+        total_rows = len(rows) + args.append
+        total_lines = sum(lines_of_unit.values())
+        first_seen = {}
+        for position, entry in enumerate(order):
+            first_seen.setdefault(entry["unit"], position)
+        while sum(wanted.values()):
+            open_units = {entry["unit"] for entry in order
+                          if entry not in drawn and wanted[entry["kind"]] > 0}
+            if not open_units:
+                break
+            unit = max(open_units, key=lambda name: (
+                total_rows * lines_of_unit[name] / total_lines - rows_of_unit.get(name, 0),
+                -first_seen[name]))
+            entry = next(entry for entry in order if entry["unit"] == unit
+                         and entry not in drawn and wanted[entry["kind"]] > 0)
+            drawn.append(entry)
+            wanted[entry["kind"]] -= 1
+            rows_of_unit[unit] = rows_of_unit.get(unit, 0) + 1
     for entry in order:
         if sum(wanted.values()) == 0:
             break
