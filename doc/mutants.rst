@@ -14,10 +14,10 @@ Drawing the lines
 -----------------
 
 ``dv/mutants/draw.py`` reads the unit RTL files in ``rtl/port``, ``rtl/ctrl``,
-``rtl/fp``, ``rtl/lib`` and ``rtl/cache``, leaving out the bound checkers, the
-packages and the interfaces. A candidate line is a statement inside an
-``always`` block or a continuous assignment that holds an operator from the
-list below. Comments, declarations, port lists, instance connections,
+``rtl/fp``, ``rtl/lib``, ``rtl/cache`` and ``rtl/top``, leaving out the bound
+checkers, the packages and the interfaces. A candidate line is a statement
+inside an ``always`` block or a continuous assignment that holds an operator
+from the list below. Comments, declarations, port lists, instance connections,
 functions, ``for`` headers and reset conditions are skipped, and so are
 operators inside bit selects, cast widths and system function arguments.
 
@@ -31,17 +31,29 @@ The candidate list is shuffled once with ``shuf`` and the fixed random source
 ``dv/mutants/random_source``. The first line of each unit that has a unit test
 is taken in shuffle order, and the rest follow in that order until there are 15
 control and 15 datapath lines. ``mk_sync_2ff`` holds no candidate line, so the
-synchronizer has no row. The top-level glue in ``mk_port`` and the power
-controller have no unit test, so their rows name a top-level test. The draw
-runs once. ``draw.py --append N`` adds rows from a later draw and never changes
-the existing ones.
+synchronizer has no row. ``mk_fifo`` maps to the ``fifo`` unit test and
+``mk_power_ctrl`` to ``power_ctrl``. The glue in ``mk_port`` and ``mk_emb`` has
+no unit test, so its rows name a top-level test. The draw runs once.
+``draw.py --append N`` adds rows from a later draw and never changes the
+existing ones.
 
 A later draw leaves out the lines already in the table, shuffles the rest with
 the same random source and takes the first ``N - N/2`` control and ``N/2``
 datapath lines in shuffle order, without the pass that gives each unit a line.
-``--files`` limits the pool to the files whose path matches one of its patterns
-(``rtl/cache/*``), so that a draw can cover only the RTL added since the last
-one. ``--list`` prints the pool and draws nothing.
+``--control`` sets another number of control lines, for a pool that is short of
+one kind. ``--files`` limits the pool to the files whose path matches one of
+its patterns (``rtl/cache/*``), so that a draw can cover only the RTL added
+since the last one. A pattern followed by a colon and a regular expression
+(``rtl/top/mk_emb.sv:^unit_wake$``) takes from that file only the lines of the
+statements or blocks that assign a matching name. ``--list`` prints the pool
+and draws nothing.
+
+``--weighted`` gives the rows of a draw to the units one at a time. Each row
+goes to the unit whose rows in the table, counting those already given in the
+draw, fall furthest below its share of the candidate lines of the whole design,
+and takes that unit's first line of a kind still wanted in shuffle order. Ties
+go to the unit that comes first in the shuffle, so the draw is still fixed by
+the random source.
 
 Draws
 -----
@@ -59,6 +71,36 @@ only those files:
 Its pool held 169 lines, 145 control and 24 datapath, and it took 5 of each.
 The ``mk_row_cache`` files map to the ``row_cache`` unit test, and the window
 and the lookup stage to ``row_addr`` and ``rob`` through their module prefixes.
+
+The third draw (M41 to M60) has two parts. The first covers the power logic
+and the shared FIFO: the power controller, the wake and enable terms of the
+unit clock gates in ``mk_emb``, the lane-group enables of the reduction
+datapath and unpack, the way enable logic of the cache and ``mk_fifo``. The
+enables of the gates themselves are instance connections, which are never
+candidates, so the lines that compute them are drawn.
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --append 10 --control 9 \
+       --files rtl/ctrl/mk_power_ctrl.sv \
+       'rtl/top/mk_emb.sv:^(unit_wake|unit_enable|control_enable)$' \
+       'rtl/port/mk_reduce.sv:^lane_enable$' \
+       'rtl/port/mk_unpack.sv:^(float_enable|dequant_enable)$' \
+       rtl/cache/mk_row_cache_ways.sv rtl/lib/mk_fifo.sv
+
+Its pool held 47 lines, 46 control and 1 datapath, so it took 9 control lines
+and the one datapath line. The second part draws from the whole design and
+makes up the split.
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --append 10 --control 1 --weighted
+
+Its pool held 1,409 lines, 951 control and 458 datapath, and it took 1 control
+and 9 datapath lines. The weighting gave 6 rows to the job engine, 2 to the
+index streamer and 1 each to the register block and the reduction datapath,
+which had the fewest rows for their candidate lines. The third draw has 10
+control and 10 datapath rows, and the table 30 of each.
 
 Operators
 ---------
@@ -159,13 +201,16 @@ waived.
 Running
 -------
 
-``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and the ``Makefile`` into
-``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else the
-nearest line that still holds the old text), applies the change and runs the
-row's test through ``dv/run_tests.py`` inside the copy. The variants of a unit
-test run one after another, each with both seeds, until one of them kills the
-mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named rows.
-Each result is one of the following.
+``dv/mutants/run.py`` copies ``rtl/``, ``dv/``, ``syn/`` and the ``Makefile``
+into ``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else
+the nearest line that still holds the old text), applies the change and runs
+the row's test through ``dv/run_tests.py`` inside the copy. The variants of a
+unit test run one after another, each with both seeds, until one of them kills
+the mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named
+rows. Each test run has ``--timeout`` seconds, and the build of a row's test or
+its eqy proof has ``--build-timeout`` seconds (one hour), because the top-level
+harness took up to 31 minutes to build on a shared machine. Each result is one
+of the following.
 
 .. list-table::
    :header-rows: 1
@@ -191,15 +236,23 @@ Each result is one of the following.
      - A run hit the wall-clock limit, crashed, or failed without a check.
      - failed
 
-An equivalent row is not run against its test. Its eqy run is repeated
-instead: the original and the mutated RTL are read with ``rtl/mk_emb.f`` and
-``TOP`` as the top, every output except the named ones is dropped, and eqy
-must prove the two designs equivalent. The named outputs must be the only ones
-that the mutated line can reach, so the rest of the design is the same text in
-both. A waived row is not run, but its line must still be there. Rows that are
-pending, or whose test is listed in ``dv/known_failures.txt``, are reported and
-not run. The run prints one line a mutant, ends with ``N passed, N failed`` and
-exits with 1 on any failure.
+An equivalent row is not run against its test. Its eqy run is repeated instead:
+the original and the mutated RTL are read with ``rtl/mk_emb.f`` and ``TOP`` as
+the top, every output except the named ones is dropped, and eqy must prove the
+two designs equivalent. The named outputs must be the only ones that the
+mutated line can reach, so the rest of the design is the same text in both.
+Only the ports are matched, so each output is one partition that holds its
+whole cone, and every register with a synchronous reset starts at its reset
+value (read from the ``$sdff`` cells that ``opt_dff`` finds). The partitions
+are proved with ``abc pdr``. The equivalence therefore holds from reset, which
+is where the specification starts, and a register that no reset reaches a value
+of is never cut into a free input. eqy's default match points with its ``sat``
+strategy are not sound here: a planted change on a reachable branch of the
+Q-Channel state machine (``qacceptn`` kept high on an accept) was reported
+equivalent, and the run above rejects it. A waived row is not run, but its line
+must still be there. Rows that are pending, or whose test is listed in
+``dv/known_failures.txt``, are reported and not run. The run prints one line a
+mutant, ends with ``N passed, N failed`` and exits with 1 on any failure.
 
 Results
 -------
@@ -220,6 +273,28 @@ gone, because its line had moved by one and its old text stands on three lines
 of ``mk_power_ctrl``. The nearest-line rule was added after it, and a rerun of
 the waived rows found both lines.
 
+The rows of the third draw were run alone on the same shared machine (load
+average about 20 to 25), with ``run.py --jobs 2 --ids``. Every unit row was
+killed by the first variant and seed of its test, except M56, which survived
+the ``job_engine`` test until the testbench was given a check of the job error
+pulse that the register block turns into the ``JOB_ERROR`` interrupt. The new
+``power_ctrl`` and ``fifo`` benches kill M44, M45, M47 and M48 in under a
+minute each, builds included. M46 sets ``qacceptn`` in the same unreachable
+``default`` branch as M13, and both are proved equivalent from reset, so M13
+no longer takes a waiver. M50 is killed by ``qchannel``. M49 survived it and
+takes the second waiver (see below).
+
+The unit rows of the third draw took these times per row, builds included, on
+the shared machine: ``row_cache`` 14 to 18 minutes, ``reduce`` 16 minutes,
+``index_streamer`` 8.5 to 10 minutes, ``job_engine`` 4 to 9 minutes, ``regs`` 4
+minutes, and the ``power_ctrl`` and ``fifo`` rows under a minute. Together they
+add about 120 minutes of job time to ``make mutants``, about an hour of
+wall-clock time at two jobs on that machine, and less on a quiet one. M50
+builds the whole top-level harness in its own copy, which took 9 minutes, and
+31 minutes in an earlier run under heavier load. The from-reset proof of M22
+over ``mk_port`` took 7 and 17 minutes in two runs, and those of M13 and M46
+take 10 seconds each.
+
 .. list-table::
    :header-rows: 1
 
@@ -238,6 +313,11 @@ the waived rows found both lines.
      - 0
      - 1
      -
+   * - ``fifo``
+     - 1
+     - 0
+     - 1
+     -
    * - ``fp_fma``
      - 0
      - 1
@@ -250,19 +330,24 @@ the waived rows found both lines.
      -
    * - ``index_streamer``
      - 3
-     - 3
-     - 6
+     - 5
+     - 8
      -
    * - ``job_engine``
-     - 2
-     - 0
-     - 2
+     - 3
+     - 5
+     - 8
      -
    * - ``out_writer``
      - 1
      - 2
      - 3
      -
+   * - ``power_ctrl``
+     - 5
+     - 0
+     - 3
+     - M13 and M46 equivalent
    * - ``ram``
      - 0
      - 1
@@ -270,13 +355,13 @@ the waived rows found both lines.
      -
    * - ``reduce``
      - 1
-     - 0
      - 1
+     - 2
      -
    * - ``regs``
      - 1
-     - 2
      - 3
+     - 4
      -
    * - ``rob``
      - 3
@@ -289,9 +374,9 @@ the waived rows found both lines.
      - 5
      -
    * - ``row_cache``
+     - 4
      - 2
-     - 1
-     - 3
+     - 6
      -
    * - ``unpack``
      - 1
@@ -303,16 +388,16 @@ the waived rows found both lines.
      - 1
      - 0
      - M22 equivalent
-   * - ``mk_power_ctrl`` (top level)
+   * - ``mk_emb`` (top level)
+     - 2
+     - 0
      - 1
-     - 0
-     - 0
-     - M13 waived
+     - M49 waived
    * - All
-     - 20
-     - 20
-     - 37
-     - 1 equivalent, 2 waived
+     - 30
+     - 30
+     - 55
+     - 3 equivalent, 2 waived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -366,6 +451,96 @@ on.
      - Select row loaded while the stage holds
      - ``leader_stands`` in ``mk_row_addr_chk``
 
+The rows of the third draw and the check that kills each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Change
+     - Killed by
+   * - M41
+     - ``row_cache``
+     - Way reservable when enabled or in the mask
+     - Testbench check of each lookup result
+   * - M42
+     - ``row_cache``
+     - Lookups held outside a way change drain
+     - Testbench check that a lookup is never refused outside a stall
+   * - M43
+     - ``row_cache``
+     - Way change started with no way turning off
+     - Testbench check that a lookup is never refused outside a stall
+   * - M44
+     - ``power_ctrl``
+     - Pending work needs a job and a transaction at once
+     - Testbench check that ``qactive`` follows pending work
+   * - M45
+     - ``power_ctrl``
+     - ``qactive`` needs ``psel`` and pending work at once
+     - Testbench check that ``qactive`` follows pending work
+   * - M46
+     - ``power_ctrl``
+     - ``qacceptn`` set in the unreachable ``default`` branch
+     - eqy on ``mk_power_ctrl``, output ``qacceptn``
+   * - M47
+     - ``power_ctrl``
+     - Idle count cleared only when active and stopped
+     - Testbench model of the unit enables
+   * - M48
+     - ``fifo``
+     - Write pointer wraps everywhere but at the last entry
+     - Testbench check of ``pop_data`` against its queue model
+   * - M49
+     - ``mk_emb``
+     - Output writer woken only by drains of both ports
+     - Waived, the writer's busy flag holds the same valids
+   * - M50
+     - ``mk_emb``
+     - Control manager clocked only with both the job engine and the streamer
+     - ``control_clock_on_input`` in ``mk_emb_power_chk`` (``qchannel``)
+   * - M51
+     - ``index_streamer``
+     - Bag hold set while no bag is queued
+     - Testbench phase limit
+   * - M52
+     - ``index_streamer``
+     - Index carried on a valid beat or any beat kept
+     - Testbench check of the bags sent for each job
+   * - M53
+     - ``job_engine``
+     - Completion ring twice its size
+     - Testbench check of each record's address
+   * - M54
+     - ``job_engine``
+     - Held abort removed only on a skip and a read at once
+     - Testbench check of held aborts
+   * - M55
+     - ``job_engine``
+     - Job started from an entry that is not ready
+     - Testbench check of each record's status
+   * - M56
+     - ``job_engine``
+     - Job error pulse on successful jobs
+     - Testbench check of the job error pulse (added)
+   * - M57
+     - ``job_engine``
+     - Descriptor check starts while busy
+     - Testbench check of each record's status
+   * - M58
+     - ``job_engine``
+     - Size product overflow set on every new descriptor
+     - Testbench check of each record's status
+   * - M59
+     - ``regs``
+     - Submit ring twice its size
+     - Testbench check of ``pslverr`` on a ring register write
+   * - M60
+     - ``reduce``
+     - Empty bag queued on any claim
+     - Testbench check of each drained bag header
+
 M30 changes the reset value of the read pointer of the two-entry input buffer
 in ``mk_unpack`` from 0 to 1. The entries are not reset, so the change only
 swaps their roles and no port can tell the difference. It is waived.
@@ -379,8 +554,14 @@ since moved into ``mk_fp_normalize``, the normalize and round stage that
 ``mk_fp_dequant`` and ``mk_fp_fma`` share, so the row names the same line
 there. The mutant now reaches both units, and ``fp_misc`` still kills it.
 
-M13 sets ``qdeny`` in the ``default`` branch of the Q-Channel state machine.
-The state register holds three states in two bits, is reset and is only ever
-assigned one of them, so the branch is never taken. M13 takes the second and
-last waiver. It was not run against ``qchannel``, because the top-level
-harness takes about ten minutes to build per mutant.
+M49 wakes the output writer only when both ports offer a closed bag in the same
+cycle. The writer's busy flag, which the power controller ORs with the wake
+term, already holds both drain valids, so the enable cannot change and no test
+can see the mutant. An eqy proof would have to keep every output of
+``mk_emb``, because the enable clocks the whole writer, so the row is waived.
+
+M13 and M46 set ``qdeny`` and ``qacceptn`` in the ``default`` branch of the
+Q-Channel state machine. The state register holds three states in two bits, is
+reset and is only ever assigned one of them, so the branch is never taken. The
+proof from reset shows it, and a proof with the state register cut into a free
+input cannot.

@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import re
@@ -79,6 +80,9 @@ def prepare(row, copy):
     shutil.copytree(ROOT / "dv", copy / "dv", ignore=ignore)
     shutil.copy2(ROOT / "Makefile", copy / "Makefile")
 
+    # the Makefile includes the flow targets, which the top-level harness build reads
+    shutil.copytree(ROOT / "syn", copy / "syn", ignore=ignore)
+
     target = copy / row["file"]
     if not target.exists():
         return None
@@ -128,7 +132,7 @@ def classify(copy, output, tests):
     return "survived", f"{len(tests)} runs passed"
 
 
-def run_mutant(row, build, env, timeout, keep, tests, runtime):
+def run_mutant(row, build, env, timeout, build_timeout, keep, tests, runtime):
     start = time.monotonic()
     copy = build / "mutants" / row["id"]
     number = prepare(row, copy)
@@ -147,7 +151,8 @@ def run_mutant(row, build, env, timeout, keep, tests, runtime):
                    "--tests", " ".join(names)]
         try:
             result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
-                                    timeout=timeout * (len(names) + 2), errors="replace")
+                                    timeout=build_timeout + timeout * len(names),
+                                    errors="replace")
             output += result.stdout + result.stderr
             outcome, detail = classify(copy, result.stdout, names)
         except subprocess.TimeoutExpired:
@@ -163,21 +168,55 @@ def run_mutant(row, build, env, timeout, keep, tests, runtime):
     return row, outcome, f"{time.monotonic() - start:.0f} s, {detail}{moved}"
 
 
-def eqy_script(base, top, outputs):
+def design_script(base, top, outputs):
     # read every design file, then keep only the outputs that the mutated line can reach
     files = [line.strip() for line in (ROOT / "rtl" / "mk_emb.f").read_text().splitlines()
              if line.strip() and not line.strip().startswith("#")]
     kept = " ".join(f"o:{output}" for output in outputs) + " %u" * (len(outputs) - 1)
-    return "\n".join([
+    return [
         f"read_slang --allow-toplevel-iface-ports --top {top} "
         + " ".join(str(base / name) for name in files),
         f"prep -flatten -top {top}",
         f"delete -port o:* {kept} %d",
         "opt_clean -purge",
-    ])
+    ]
+
+
+def reset_state(base, top, outputs, folder, env, timeout):
+    """The ports of the reduced design, and a setattr line per register that has a reset value."""
+    netlist = folder / "design.json"
+    script = folder / "design.ys"
+    script.write_text("\n".join(design_script(base, top, outputs)
+                                + ["opt_dff", f"write_json {netlist}"]) + "\n")
+    subprocess.run(["yosys", "-q", "-s", str(script)], cwd=folder, env=env, check=True,
+                   capture_output=True, timeout=timeout)
+    module = json.loads(netlist.read_text())["modules"][top]
+
+    # reset value of every register bit, from the sync reset flops that opt_dff finds
+    values = {}
+    for cell in module["cells"].values():
+        if cell["type"] not in ("$sdff", "$sdffe", "$sdffce"):
+            continue
+        value = cell["parameters"]["SRST_VALUE"]
+        for index, bit in enumerate(cell["connections"]["Q"]):
+            if isinstance(bit, int):
+                values[bit] = value[len(value) - 1 - index]
+
+    lines = []
+    for name, net in module["netnames"].items():
+        if net.get("hide_name") or not re.fullmatch(r"[\w.]+", name):
+            continue
+        bits = [values.get(bit, "x") if isinstance(bit, int) else "x" for bit in net["bits"]]
+        if all(bit == "x" for bit in bits):
+            continue
+        lines.append(f"setattr -set init {len(bits)}'b{''.join(reversed(bits))} w:{name}")
+    return sorted(module["ports"]), lines
 
 
 def run_equivalence(row, build, env, timeout):
+    # One partition per output, with no match points inside, both designs starting from their
+    # reset values. Inside the partitions every register is compared from reset, because a
+    # register cut into a match point may take a value that no reset reaches.
     start = time.monotonic()
     copy = build / "mutants" / row["id"]
     match = EQUIVALENT.match(row["status"])
@@ -187,10 +226,20 @@ def run_equivalence(row, build, env, timeout):
     if number is None:
         return row, "gone", f"{row['file']} no longer holds the old text"
     top, outputs = match.group(1), match.group(2).split()
+    sections = {}
+    try:
+        for name, base in (("gold", ROOT), ("gate", copy)):
+            folder = copy / f"eqy_{name}"
+            folder.mkdir(exist_ok=True)
+            ports, resets = reset_state(base, top, outputs, folder, env, timeout)
+            sections[name] = "\n".join(design_script(base, top, outputs) + resets)
+    except (subprocess.CalledProcessError, subprocess.TimeoutExpired, OSError, KeyError) as error:
+        return row, "error", f"yosys did not read the design: {error}"
     config = copy / f"{row['id']}.eqy"
-    config.write_text(f"[gold]\n{eqy_script(ROOT, top, outputs)}\n\n"
-                      f"[gate]\n{eqy_script(copy, top, outputs)}\n\n"
-                      "[strategy sat]\nuse sat\ndepth 5\n")
+    config.write_text(f"[gold]\n{sections['gold']}\n\n[gate]\n{sections['gate']}\n\n"
+                      "[match *]\nnodefault\n"
+                      + "".join(f"gold-match {port}\n" for port in ports)
+                      + "\n[strategy pdr]\nuse sby\nengine abc pdr\n")
     try:
         result = subprocess.run(["eqy", "-f", config.name], cwd=copy, env=env,
                                 capture_output=True, text=True, timeout=timeout, errors="replace")
@@ -210,6 +259,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="processes at once when not run under a make jobserver")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
+    parser.add_argument("--build-timeout", type=int, default=3600,
+                        help="seconds for the build of a mutant's test or its eqy proof")
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
     parser.add_argument("--record", action="store_true",
@@ -271,9 +322,9 @@ def main():
         token = slots.acquire()
         try:
             if row["status"].startswith("equivalent"):
-                return run_equivalence(row, build, slots.env, args.timeout)
-            return run_mutant(row, build, slots.env, args.timeout, args.keep, tests[row["test"]],
-                              runtime.log.parent)
+                return run_equivalence(row, build, slots.env, args.build_timeout)
+            return run_mutant(row, build, slots.env, args.timeout, args.build_timeout, args.keep,
+                              tests[row["test"]], runtime.log.parent)
         finally:
             slots.release(token)
 

@@ -368,6 +368,7 @@ module tb_job_engine;
     logic [CTL_DATA_WIDTH-1:0] data;
     int due;
     logic error;
+    logic failed;
   } write_t;
 
   address_t write_addresses[$];
@@ -375,6 +376,9 @@ module tb_job_engine;
   write_t responses[$];
   seq_t write_seq;
   logic response_taken;
+  logic failed_due;
+  logic halt_possible;
+  int failed_pulses;
 
   initial begin
     completion_write.awready = 1'b0;
@@ -419,8 +423,17 @@ module tb_job_engine;
       if (completion_write.wstrb !== '1 || !completion_write.wlast) $fatal(1, "completion strobes");
       write_data.push_back(completion_write.wdata);
     end
+    // the job error pulse follows the response of a failed job's record, until the queue halts
+    if (rst_n && !halt_possible && ring.job_failed !== failed_due) begin
+      $fatal(1, "job_failed %b, expected %b after record %0d", ring.job_failed, failed_due,
+             write_seq);
+    end
+    if (rst_n && ring.job_failed) failed_pulses++;
+    failed_due = 1'b0;
+    if (read_error_armed || write_error_armed) halt_possible = 1'b1;
     if (rst_n && completion_write.bvalid && completion_write.bready) begin
-      void'(responses.pop_front());
+      automatic write_t response = responses.pop_front();
+      failed_due = response.failed && !response.error;
       response_taken = 1'b1;
     end
     if (rst_n && write_addresses.size() != 0 && write_data.size() != 0) begin
@@ -429,7 +442,7 @@ module tb_job_engine;
       write.data = write_data.pop_front();
       write.due = cycle + $urandom_range(write_latency_max);
       write.error = write_error_armed && write_seq == write_error_seq;
-      check_record(write.address, write.data);
+      check_record(write.address, write.data, write.failed);
       memory[write.address] = write.data;
       responses.push_back(write);
       write_seq++;
@@ -443,7 +456,8 @@ module tb_job_engine;
         STATUS_OFFSET_ERROR, STATUS_ARRAY_ERROR};
   endfunction
 
-  task automatic check_record(address_t address, logic [CTL_DATA_WIDTH-1:0] data);
+  task automatic check_record(address_t address, logic [CTL_DATA_WIDTH-1:0] data,
+                              output logic failed);
     completion_t record;
     job_info_t info;
     seq_t seq = write_seq;
@@ -452,6 +466,7 @@ module tb_job_engine;
     logic aborted_allowed;
     logic [31:0] natural_tag;
     record = completion_t'(data[$bits(completion_t)-1:0]);
+    failed = !(record.status inside {STATUS_OK, STATUS_OK_FLAGGED});
     if (address !== complete_base + address_t'(32 * int'(seq[15:0]
         & ((16'd1 << ring.complete_log2_size) - 1'b1)))) begin
       $fatal(1, "record %0d written at %h", seq, address);
@@ -972,6 +987,7 @@ module tb_job_engine;
     ring.enable = 1'b1;
     posted = '0;
     write_seq = '0;
+    halt_possible = 1'b0;
     expected_fetch = '0;
     jobs_started = 0;
     job_info.delete();
@@ -1384,6 +1400,9 @@ module tb_job_engine;
     abort_request.valid = 1'b0;
     abort_request.queue = 1'b0;
     abort_request.seq = '0;
+    failed_due = 1'b0;
+    halt_possible = 1'b1;
+    failed_pulses = 0;
     default_knobs();
     for (int table_number = 0; table_number < TABLE_COUNT; table_number++) begin
       tables[table_number] = random_table(table_number < VALID_TABLES);
@@ -1404,6 +1423,8 @@ module tb_job_engine;
     test_random(40);
     test_reset();
 
+    if (failed_pulses == 0) $fatal(1, "no job error pulse checked");
+    $display("%0d job error pulses", failed_pulses);
     $display("PASS");
     $finish;
   end
