@@ -8,21 +8,52 @@ module mk_power_ctrl_chk (
     input logic quiet
 );
 
-  // q-channel protocol
+  // q-channel protocol, with $past only over cycles out of reset
+  logic was_running;
+
+  always_ff @(posedge clk) was_running <= rst_n;
+
+  accept_deny_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny));
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(!request_sync));
+  accept_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qacceptn
+  ) && was_running |-> $past(
+      !request_sync
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(request_sync));
+  accept_released :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      qacceptn
+  ) && was_running |-> $past(
+      request_sync
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!request_sync));
+  deny_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      qdeny
+  ) && was_running |-> $past(
+      !request_sync
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(request_sync));
+  deny_released :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qdeny
+  ) && was_running |-> $past(
+      request_sync
+  ));
 
   // accept only when quiet
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(quiet));
+  accept_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qacceptn
+  ) && was_running |-> $past(
+      quiet
+  ));
 
   // stopped means no fetch
+  stopped_not_running :
   assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> !running);
 
 endmodule

@@ -209,7 +209,7 @@ module tb_power_ctrl;
 
       if (choice < 2) begin
         // reset in mid-traffic, qreqn low while it lasts
-        repeat ($urandom_range(3, 2)) cycle(1'b1, 1'b0, 0);
+        repeat ($urandom_range(3, 1)) cycle(1'b1, 1'b0, 0);
         cycle(1'b0, 1'b0, 0);
         request_next = 1'b1;
       end else if (choice < 12) begin
