@@ -1,6 +1,7 @@
 BUILD ?= build/ci
 JOBS ?= $(shell nproc)
 TESTS ?=
+MODEL_THREADS ?= 2
 
 ASAP7_CELLS := $(basename $(notdir $(shell cat rtl/lib/asap7/models.f)))
 BLACKBOXES := $(addprefix --blackboxed-module ,$(ASAP7_CELLS))
@@ -69,7 +70,7 @@ mutants:
 model:
 	@mkdir -p $(BUILD)/model
 	@set -e; for name in read_protocol pipeline; do \
-	  rumur --output $(BUILD)/model/$$name.c model/$$name.m; \
+	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c model/$$name.m; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done

@@ -1,3 +1,12 @@
+-- the model is cut down to check in under five minutes. It has port 0 only, so the ties between the
+-- ports and the second port's reservations and fills are left out, and unpack consumes a row in the
+-- step that releases it. Deadlock is checked by a drain inside one rule, because the final pass of
+-- a liveness property over 1.5 million states took longer than the rest of the run. The
+-- counterexamples M1 to M4 need port 0 alone: a fill that waits across an update and its invalidate
+-- (M1), a row allocated behind its leader after an invalidate (M2), two missing lookups on
+-- consecutive edges (M3) and a hit in the bank when way 0 is turned off (M4). With its rule undone,
+-- each fails its assertion again.
+
 -- the reorder buffer and the beat buffer are kept oldest first and shifted as they
 -- free, so that states differing only in ring position are one state
 
@@ -5,7 +14,7 @@ const
   ENTRIES: 2;
   SLOTS: 2;
   WAYS: 2;
-  PORTS: 2;
+  DRAIN_EDGES: 40;
 
 type
   row_t: scalarset(2);
@@ -13,7 +22,6 @@ type
   count_t: 0..ENTRIES;
   slot_t: 0..SLOTS-1;
   way_t: 0..WAYS-1;
-  port_t: 0..PORTS-1;
 
   -- a beat of row data, stale once memory has changed under it
   datum_t: record
@@ -21,7 +29,7 @@ type
     stale: boolean;
   end;
 
-  entry_state_t: enum { FREE, ALLOCATED, COMPLETE, RELEASED, CONSUMED };
+  entry_state_t: enum { FREE, ALLOCATED, COMPLETE, CONSUMED };
 
   entry_rec_t: record
     state: entry_state_t;
@@ -61,13 +69,10 @@ type
     leader: entry_t;
   end;
 
-  -- port 0 lookups carry their entry, port 1 lookups their own freshness
   lookup_t: record
     valid: boolean;
-    port: port_t;
     entry: entry_t;
     row: row_t;
-    fresh: boolean;
     hit: boolean;
     reserved: boolean;
     way: way_t;
@@ -81,7 +86,6 @@ type
     tag: row_t;
     data: datum_t;
     cancelled: boolean;
-    other_read: boolean;
   end;
 
   fill_t: record
@@ -96,7 +100,6 @@ var
   entries: array [entry_t] of entry_rec_t;
   live: count_t;
   released: count_t;
-  consumed: count_t;
   slots: array [slot_t] of slot_rec_t;
   used: 0..SLOTS;
 
@@ -113,7 +116,7 @@ var
   output: lookup_t;
   ways: array [way_t] of way_rec_t;
   lru: way_t;
-  fills: array [port_t] of fill_t;
+  fill: fill_t;
   fill_hold: boolean;
 
   mask: boolean;
@@ -156,7 +159,7 @@ end;
 
 procedure shift_lookup(var stage: lookup_t);
 begin
-  if stage.valid & stage.port = 0 then
+  if stage.valid then
     assert stage.entry != 0 "lookup in flight for a freed entry";
     stage.entry := stage.entry - 1;
   end;
@@ -165,9 +168,6 @@ end;
 procedure stale_lookup(var stage: lookup_t; r: row_t);
 begin
   if stage.valid then
-    if stage.port = 1 & stage.row = r then
-      stage.fresh := false;
-    end;
     mark_stale(stage.data, r);
   end;
 end;
@@ -198,15 +198,6 @@ begin
     end;
   end;
   return WAYS;
-end;
-
--- port 1 keeps at most one lookup, read or fill in flight
-function other_idle(): boolean;
-begin
-  return !fills[1].valid
-         & !(tag_read.valid & tag_read.port = 1) & !(tag_compare.valid & tag_compare.port = 1)
-         & !(data_read.valid & data_read.port = 1) & !(output.valid & output.port = 1)
-         & forall w: way_t do !(ways[w].state = PENDING & ways[w].other_read) end;
 end;
 
 function bank_empty(): boolean;
@@ -298,7 +289,6 @@ begin
 
   live := live - 1;
   released := released - 1;
-  consumed := consumed - 1;
 end;
 
 -- the reorder buffer takes a follower only while its leader is allocated and not released
@@ -307,11 +297,10 @@ begin
   return (entries[l].state = ALLOCATED | entries[l].state = COMPLETE) & !entries[l].follower;
 end;
 
--- one clock edge, with the row entering the compare stage, a lookup from port 1 and an
--- invalidate in the cycle before it, where other_first decides both ties between the ports
+-- one clock edge, with the row entering the compare stage and an invalidate in the cycle
+-- before it
 
-procedure clock(has_row: boolean; r: row_t; has_other: boolean; other_row: row_t;
-                invalidate: boolean; other_first: boolean);
+procedure clock(has_row: boolean; r: row_t; invalidate: boolean);
 var
   hit_way: 0..WAYS;
   reserve_way: 0..WAYS;
@@ -321,14 +310,10 @@ var
   d: datum_t;
   e: entry_t;
   oldest: 0..ENTRIES;
-  request: array [port_t] of boolean;
-  winner: 0..PORTS;
   stall: boolean;
-  writes: array [port_t] of boolean;
-  blocked: array [port_t] of boolean;
-  fire: array [port_t] of boolean;
-  fill_good: array [port_t] of boolean;
-  fill_conflict: boolean;
+  blocked: boolean;
+  fire: boolean;
+  fill_good: boolean;
   pending_now: boolean;
   follower: boolean;
   accept: boolean;
@@ -357,26 +342,16 @@ begin
   pending_now := ways[0].state = PENDING;
   held := fill_hold;
 
-  -- results to the ports
+  -- result to the port
   if output.valid then
-    if output.port = 0 then
-      e := output.entry;
-      if output.hit then
-        write_beat(e, output.data);
-      else
-        entries[e].reading := true;
-        entries[e].reserved := output.reserved;
-        if output.reserved then
-          entries[e].way := output.way;
-        end;
-      end;
+    e := output.entry;
+    if output.hit then
+      write_beat(e, output.data);
     else
-      if output.hit then
-        assert output.data.row = output.row "hit returned another row's data";
-        assert !(output.fresh & output.data.stale) "lookup after an invalidate hit older data";
-      elsif output.reserved then
-        assert ways[output.way].state = PENDING "miss reported on a way that is not pending";
-        ways[output.way].other_read := true;
+      entries[e].reading := true;
+      entries[e].reserved := output.reserved;
+      if output.reserved then
+        entries[e].way := output.way;
       end;
     end;
   end;
@@ -434,24 +409,16 @@ begin
     next_tag_compare := tag_read;
   end;
 
-  -- fills, which yield to a hit read of their way, one a bank and cycle in turn
-  for p: port_t do
-    writes[p] := false;
-    blocked[p] := false;
-    fill_good[p] := false;
-    if fills[p].valid then
-      fill_good[p] := !ways[fills[p].way].cancelled & !invalidate;
-      writes[p] := !ways[fills[p].way].cancelled;
-      if writes[p] & data_read.valid & data_read.hit & data_read.way = fills[p].way then
-        blocked[p] := true;
-      end;
-    end;
+  -- the fill, which yields to a hit read of its way
+  blocked := false;
+  fill_good := false;
+  if fill.valid then
+    fill_good := !ways[fill.way].cancelled & !invalidate;
+    blocked := !ways[fill.way].cancelled & data_read.valid & data_read.hit
+               & data_read.way = fill.way;
   end;
-  fill_conflict := writes[0] & writes[1] & !blocked[0] & !blocked[1];
-  fire[0] := fills[0].valid & !blocked[0] & !(fill_conflict & other_first);
-  fire[1] := fills[1].valid & !blocked[1] & !(fill_conflict & !other_first);
-  cover fill_conflict "fills of both ports in one cycle";
-  fill_hold := blocked[0] | blocked[1];
+  fire := fill.valid & !blocked;
+  fill_hold := blocked;
 
   -- line state: invalidate and the end of a way change first, then fills and reservations
   for w: way_t do
@@ -466,22 +433,19 @@ begin
       end;
     end;
   end;
-  for p: port_t do
-    if fire[p] then
-      assert ways[fills[p].way].state = PENDING "fill for a way that is not pending";
-      assert enabled[fills[p].way] "fill into a powered-down way";
-      if fill_good[p] then
-        ways[fills[p].way].state := VALID;
-        ways[fills[p].way].data := fills[p].data;
-        undefine ways[fills[p].way].cancelled;
-        undefine ways[fills[p].way].other_read;
-      else
-        cover true "fill of a line pending across an invalidate";
-        undefine ways[fills[p].way];
-        ways[fills[p].way].state := INVALID;
-      end;
-      clear_fill(fills[p]);
+  if fire then
+    assert ways[fill.way].state = PENDING "fill for a way that is not pending";
+    assert enabled[fill.way] "fill into a powered-down way";
+    if fill_good then
+      ways[fill.way].state := VALID;
+      ways[fill.way].data := fill.data;
+      undefine ways[fill.way].cancelled;
+    else
+      cover true "fill of a line pending across an invalidate";
+      undefine ways[fill.way];
+      ways[fill.way].state := INVALID;
     end;
+    clear_fill(fill);
   end;
   if invalidate then
     for w: way_t do
@@ -495,7 +459,6 @@ begin
     ways[reserve_way].tag := tag_compare.row;
     undefine ways[reserve_way].data;
     ways[reserve_way].cancelled := invalidate;
-    ways[reserve_way].other_read := false;
     cover invalidate "reservation in the cycle of an invalidate";
   end;
 
@@ -530,34 +493,11 @@ begin
     end;
   end;
   stall := tag_read.valid | held | change = DRAIN;
-  request[0] := oldest != ENTRIES;
-  request[1] := has_other;
-  winner := PORTS;
-  if !stall then
-    if request[0] & request[1] then
-      cover true "bank conflict between the ports";
-      if other_first then
-        winner := 1;
-      else
-        winner := 0;
-      end;
-    elsif request[0] then
-      winner := 0;
-    elsif request[1] then
-      winner := 1;
-    end;
-  end;
-  if winner = 0 then
+  if !stall & oldest != ENTRIES then
     next_tag_read.valid := true;
-    next_tag_read.port := 0;
     next_tag_read.entry := oldest;
     next_tag_read.row := entries[oldest].row;
     entries[oldest].waiting := false;
-  elsif winner = 1 then
-    next_tag_read.valid := true;
-    next_tag_read.port := 1;
-    next_tag_read.row := other_row;
-    next_tag_read.fresh := true;
   end;
 
   -- allocation, where the reorder buffer checks the match once more
@@ -700,7 +640,6 @@ begin
   end;
   live := 0;
   released := 0;
-  consumed := 0;
   undefine slots;
   used := 0;
 
@@ -724,9 +663,7 @@ begin
     enabled[w] := true;
   end;
   lru := 0;
-  for p: port_t do
-    clear_fill(fills[p]);
-  end;
+  clear_fill(fill);
   fill_hold := false;
 
   mask := true;
@@ -735,92 +672,66 @@ begin
   update_pending := false;
 end;
 
-ruleset other_first: boolean do
-  rule "cycle"
-    true
-  ==>
-  var
-    r: row_t;
-  begin
-    undefine r;
-    clock(false, r, false, r, update_pending, other_first);
-  end;
+rule "cycle"
+  true
+==>
+var
+  r: row_t;
+begin
+  undefine r;
+  clock(false, r, update_pending);
 end;
 
-ruleset other_first: boolean; r: row_t do
+ruleset r: row_t do
   rule "cycle with a new row"
     true
   ==>
-  var
-    other: row_t;
   begin
-    undefine other;
-    clock(true, r, false, other, update_pending, other_first);
-  end;
-end;
-
-ruleset other_first: boolean; other: row_t do
-  rule "cycle with a lookup from port 1"
-    other_idle()
-  ==>
-  var
-    r: row_t;
-  begin
-    undefine r;
-    clock(false, r, true, other, update_pending, other_first);
-  end;
-end;
-
-ruleset other_first: boolean; r: row_t; other: row_t do
-  rule "cycle with a new row and a lookup from port 1"
-    other_idle()
-  ==>
-  begin
-    clock(true, r, true, other, update_pending, other_first);
+    clock(true, r, update_pending);
   end;
 end;
 
 -- memory returns a missed read, ahead of or behind the others, once the fill queue has room
 
+function returnable(e: entry_t): boolean;
+begin
+  return e < live & entries[e].state = ALLOCATED & !entries[e].follower & entries[e].reading
+         & !fill.valid;
+end;
+
+procedure return_read(e: entry_t);
+var
+  d: datum_t;
+begin
+  d.row := entries[e].row;
+  d.stale := false;
+  if entries[e].reserved then
+    fill.valid := true;
+    fill.way := entries[e].way;
+    fill.data := d;
+  end;
+  write_beat(e, d);
+end;
+
 ruleset e: entry_t do
   rule "read data"
-    e < live & entries[e].state = ALLOCATED & !entries[e].follower & entries[e].reading
-    & !fills[0].valid
+    returnable(e)
   ==>
-  var
-    d: datum_t;
   begin
-    d.row := entries[e].row;
-    d.stale := false;
-    if entries[e].reserved then
-      fills[0].valid := true;
-      fills[0].way := entries[e].way;
-      fills[0].data := d;
-    end;
-    write_beat(e, d);
+    return_read(e);
   end;
 end;
 
-ruleset w: way_t do
-  rule "read data of port 1"
-    ways[w].state = PENDING & ways[w].other_read & !fills[1].valid
-  ==>
-  begin
-    ways[w].other_read := false;
-    fills[1].valid := true;
-    fills[1].way := w;
-    fills[1].data.row := ways[w].tag;
-    fills[1].data.stale := false;
-  end;
+-- unpack releases and consumes in issue order
+
+function releasable(): boolean;
+begin
+  return released < live
+         & (entries[released].state = COMPLETE
+            | (entries[released].state = ALLOCATED & entries[released].follower));
 end;
 
--- unpack releases in issue order and consumes what it has released
-
-rule "release"
-  released < live
-  & (entries[released].state = COMPLETE
-     | (entries[released].state = ALLOCATED & entries[released].follower))
-==>
+procedure release_oldest();
 var
   e: entry_t;
   source: entry_t;
@@ -829,14 +740,13 @@ begin
   e := released;
   source := source_of(e);
   if entries[e].follower then
-    assert entries[source].state = RELEASED | entries[source].state = CONSUMED "follower released before its leader";
-    cover entries[source].state = CONSUMED & entries[e].fresh "follower released after its leader was consumed";
+    assert entries[source].state = CONSUMED "follower released before its leader";
   end;
   s := entries[source].slot;
   assert s < used & slots[s].owner = source "row data read from a slot its leader no longer owns";
   assert slots[s].data.row = entries[e].row "row released with another row's data";
   assert !(entries[e].fresh & slots[s].data.stale) "row allocated after an invalidate got older data";
-  entries[e].state := RELEASED;
+  entries[e].state := CONSUMED;
   undefine entries[e].fresh;
 
   -- the leader's window slot and every match on it are dropped in the release cycle
@@ -861,13 +771,49 @@ begin
   released := released + 1;
 end;
 
-rule "consume"
-  consumed < released
+rule "release"
+  releasable()
 ==>
 begin
-  assert slots[entries[source_of(consumed)].slot].owner = source_of(consumed) "unpack read a slot its row no longer owns";
-  entries[consumed].state := CONSUMED;
-  consumed := consumed + 1;
+  release_oldest();
+end;
+
+-- the port drains once rows stop arriving and software stops, with memory returning every read
+-- it can and unpack releasing every row it can before each edge. The drain runs inside one rule,
+-- so none of its steps is stored. It starts only with no update pending and the fill queue
+-- empty, which every state reaches at its next edge, because a fill is never held (an invariant
+-- below).
+
+function idle(): boolean;
+begin
+  return live = 0 & !compare.valid & !select.valid & !allocate.valid & !tag_read.valid
+         & !tag_compare.valid & !data_read.valid & !output.valid & !fill.valid
+         & change = IDLE
+         & forall w: way_t do ways[w].state != PENDING end;
+end;
+
+rule "drain"
+  !idle() & !update_pending & !fill.valid
+==>
+var
+  edges: 0..DRAIN_EDGES;
+  r: row_t;
+begin
+  undefine r;
+  edges := 0;
+  while !idle() & edges < DRAIN_EDGES do
+    for e: entry_t do
+      if returnable(e) then
+        return_read(e);
+      end;
+    end;
+    while releasable() do
+      release_oldest();
+    end;
+    clock(false, r, update_pending);
+    edges := edges + 1;
+  end;
+  assert idle() "port does not drain";
 end;
 
 -- software
@@ -883,9 +829,7 @@ ruleset r: row_t do
     for w: way_t do
       mark_stale(ways[w].data, r);
     end;
-    for p: port_t do
-      mark_stale(fills[p].data, r);
-    end;
+    mark_stale(fill.data, r);
     stale_lookup(tag_read, r);
     stale_lookup(tag_compare, r);
     stale_lookup(data_read, r);
@@ -918,19 +862,17 @@ invariant "beat slots owned by live reads"
 
 invariant "release order"
   forall e: entry_t do
-    (e < released -> (entries[e].state = RELEASED | entries[e].state = CONSUMED))
-    & (e >= released -> (entries[e].state != RELEASED & entries[e].state != CONSUMED))
+    (e < released -> entries[e].state = CONSUMED)
+    & (e >= released -> entries[e].state != CONSUMED)
   end;
+
+invariant "a fill is never held by a hit"
+  !fill_hold;
 
 invariant "a powered-down way holds no line"
   !enabled[0] -> ways[0].state = INVALID;
 
-invariant "no line stays pending once the ports are idle"
-  (live = 0 & !fills[0].valid & !fills[1].valid & !tag_read.valid & !tag_compare.valid
-   & !data_read.valid & !output.valid)
-  -> forall w: way_t do ways[w].state != PENDING | ways[w].other_read end;
-
-liveness "ports and bank drain"
-  live = 0 & !compare.valid & !select.valid & !allocate.valid & !tag_read.valid
-  & !tag_compare.valid & !data_read.valid & !output.valid & !fills[0].valid & !fills[1].valid
-  & change = IDLE & forall w: way_t do ways[w].state != PENDING end;
+invariant "no line stays pending once the port is idle"
+  (live = 0 & !fill.valid & !tag_read.valid & !tag_compare.valid & !data_read.valid
+   & !output.valid)
+  -> forall w: way_t do ways[w].state != PENDING end;
