@@ -22,15 +22,25 @@ ELAB_CHECKS := hierarchy -check; proc; \
 LINT_JOBS := $(foreach top,$(TOPS),$(foreach build,design simulation asap7,lint/$(top)/$(build)))
 ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top)/$(build)))
 
-.PHONY: ci checks lint elab test mutants model formal clean
+.PHONY: ci checks lint elab lint-done elab-done test coverage mutants model formal clean
 
 # One make runs every check, and the test and mutant runners take their processes from its
 # jobserver, so lint, elab and every Verilator build share the JOBS slots. The runners start
 # first because the top-level harness build is the longest single chain.
 ci:
-	+@$(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks
+	+@MK_CI_START=$$(date +%s) $(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks
 
-checks: test mutants $(ELAB_JOBS) $(LINT_JOBS)
+checks: test mutants model formal lint-done elab-done
+
+# each step reports its own time and, under make ci, when it ended
+STEP_START = start=$$(date +%s)
+STEP_END = echo "$@: $$(( $$(date +%s) - start )) s$${MK_CI_START:+, done $$(( $$(date +%s) - MK_CI_START )) s into make ci}"
+
+lint-done: $(LINT_JOBS)
+	@echo "lint: every build passed$${MK_CI_START:+, done $$(( $$(date +%s) - MK_CI_START )) s into make ci}"
+
+elab-done: $(ELAB_JOBS)
+	@echo "elab: every build passed$${MK_CI_START:+, done $$(( $$(date +%s) - MK_CI_START )) s into make ci}"
 
 lint:
 	+@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_JOBS)
@@ -61,19 +71,27 @@ elab/%/asap7:
 	@yosys -q -l $(BUILD)/elab/$*_asap7.log \
 	  -p 'read_slang --keep-hierarchy --top $* $(FILES_asap7) $(BLACKBOXES); $(ELAB_CHECKS)'
 
+# every test and unit bench runs with coverage and the check named coverage ends the run
 test:
-	+python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+	+@$(STEP_START); python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage \
+	  $(if $(TESTS),--tests '$(TESTS)') || exit 1; $(STEP_END)
+
+coverage:
+	+@$(STEP_START); python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage || exit 1; \
+	  python3 dv/coverage/check.py --data $(BUILD)/coverage --annotate > /dev/null || exit 1; $(STEP_END)
 
 mutants:
-	+python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS)
+	+@$(STEP_START); python3 dv/mutants/run.py --build $(BUILD) --jobs $(JOBS) || exit 1; $(STEP_END)
 
 model:
 	@mkdir -p $(BUILD)/model
-	@set -e; for name in read_protocol pipeline; do \
+	@$(STEP_START); set -e; for name in read_protocol pipeline; do \
 	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c model/$$name.m; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  $(BUILD)/model/$$name; \
-	done
+	  $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || { tail -30 $(BUILD)/model/$$name.log; exit 1; }; \
+	  grep -q "No error found" $(BUILD)/model/$$name.log || { tail -30 $(BUILD)/model/$$name.log; exit 1; }; \
+	  grep -E "states|No error" $(BUILD)/model/$$name.log | tail -3; \
+	done; $(STEP_END)
 
 # outside ci until every unit runs at the top level; the proof's groups and depths are in formal/rob
 formal:

@@ -21,6 +21,13 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "--x-assign", "unique",
 ]
 
+# Line, branch and state machine coverage, cover points and covergroups everywhere. Toggles are
+# counted only in the benches of the control units and the library wrappers, because on the
+# datapath benches they add about a quarter to the generated code and the compile.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-fsm", "--coverage-user"]
+TOGGLE_UNITS = {"clock_gate", "ctl_axi", "index_streamer", "job_engine", "out_writer", "ram", "regs",
+                "row_cache", "sync"}
+
 # -O1 compiles the generated code in about three quarters of the time of the default -Os, and
 # the setup code runs once
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
@@ -133,6 +140,8 @@ class Test:
         self.cwd = cwd
         self.after = [build] if build is not None else []
         self.env = env or {}
+        self.coverage = None
+        self.error = None
         self.status = None
         self.detail = ""
         self.seconds = 0.0
@@ -141,11 +150,16 @@ class Test:
     def run(self, env, timeout, log_dir):
         log_path = log_dir / (self.name.replace(":", "_").replace("/", "_") + ".log")
         start = time.monotonic()
+        command = self.command
+        if self.coverage is not None:
+            # a data file left by an earlier run must not stand in for this one
+            self.coverage.unlink(missing_ok=True)
+            command = command + [f"+verilator+coverage+file+{self.coverage}"]
         try:
             with open(log_path, "w") as log:
-                log.write("$ " + shlex.join(self.command) + "\n")
+                log.write("$ " + shlex.join(command) + "\n")
                 log.flush()
-                result = subprocess.run(self.command, cwd=self.cwd, env=dict(env, **self.env),
+                result = subprocess.run(command, cwd=self.cwd, env=dict(env, **self.env),
                                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                         timeout=timeout, text=True, errors="replace")
                 log.write(result.stdout)
@@ -202,9 +216,10 @@ def dry_run(obj, top, target, env):
     return result.stdout if result.returncode == 0 else None
 
 
-def runtime_build(runtime):
+def runtime_build(runtime, coverage=False):
     """The Verilator runtime objects of a bench with a delay, built once for every bench to link."""
     obj = runtime / "obj"
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
 
     def write_stub(log, env):
         runtime.mkdir(parents=True, exist_ok=True)
@@ -213,7 +228,7 @@ def runtime_build(runtime):
 
     steps = [
         (write_stub, None),
-        (["verilator", *VERILATOR_FLAGS, "--top-module", RUNTIME_TOP, "-Mdir", str(obj),
+        (["verilator", *flags, "--top-module", RUNTIME_TOP, "-Mdir", str(obj),
           str(runtime / f"{RUNTIME_TOP}.sv")], ROOT),
         (make_command(obj, RUNTIME_TOP), ROOT),
     ]
@@ -237,7 +252,7 @@ def reuse_runtime(obj, top, runtime):
     return step
 
 
-def unit_tests(build_dir, runtime, runtime_job):
+def unit_tests(build_dir, runtime, runtime_job, coverage=False):
     builds, tests = [], []
     for unit_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         unit = unit_dir.name
@@ -250,6 +265,9 @@ def unit_tests(build_dir, runtime, runtime_job):
         top = bench.stem
         out = build_dir / "unit" / unit
         vectors = out / "vectors"
+        flags = VERILATOR_FLAGS
+        if coverage:
+            flags = flags + COVERAGE_FLAGS + (["--coverage-toggle"] if unit in TOGGLE_UNITS else [])
 
         # a variant is a second build of the same bench with extra verilator arguments
         variants = [(unit, [])]
@@ -265,7 +283,7 @@ def unit_tests(build_dir, runtime, runtime_job):
         for variant, extra in variants:
             obj = out / variant
             verilate = Build(f"{variant} verilate", [(
-                ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-Mdir", str(obj),
+                ["verilator", *flags, "--top-module", top, "-Mdir", str(obj),
                  "-o", f"V{top}"]
                 + (["-f", str((unit_dir / "files.f").relative_to(ROOT))]
                    if (unit_dir / "files.f").exists() else [])
@@ -288,10 +306,11 @@ def unit_tests(build_dir, runtime, runtime_job):
     return builds, tests
 
 
-def harness_tests(build_dir):
+def harness_tests(build_dir, coverage=False):
     if not (ROOT / "dv" / "tb" / "Makefile.inc").exists():
         return [], []
-    build = Build("tb", [(["make", "--no-print-directory", "tb", f"BUILD={build_dir}"], ROOT)],
+    build = Build("tb", [(["make", "--no-print-directory", "tb", f"BUILD={build_dir}",
+                           f"TB_COVERAGE={1 if coverage else ''}"], ROOT)],
                   build_dir / "tb" / "tb.build.log")
     binary = build_dir / "tb" / "Vmk_emb"
     tests = []
@@ -308,6 +327,18 @@ def check_tests(build_dir):
         tests.append(Test(script.stem, ["check"], ["python3", str(script.relative_to(ROOT))],
                           ROOT, env={"BUILD": str(build_dir)}))
     return tests
+
+
+def coverage_check(build_dir, tests):
+    """Merges the data files of the given runs and checks them, after every run has ended."""
+    folder = build_dir / "coverage"
+    for test in tests:
+        test.coverage = folder / (test.name.replace(":", "_").replace("/", "_") + ".dat")
+    check = Test("coverage", ["coverage"],
+                 ["python3", str((ROOT / "dv" / "coverage" / "check.py").relative_to(ROOT)),
+                  "--data", str(folder), "--runs", str(folder / "runs.txt")], ROOT)
+    check.after = list(tests)
+    return check
 
 
 def selected(test, patterns):
@@ -385,6 +416,9 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--runtime", default="",
                         help="folder of runtime objects already built by another run")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage, write a data file per run and add the check "
+                        "named coverage, which runs when no test is named or when it is named")
     args = parser.parse_args()
 
     build_dir = (ROOT / args.build).resolve()
@@ -396,10 +430,15 @@ def main():
     runtime = pathlib.Path(args.runtime).resolve() if args.runtime else None
     if runtime is None:
         runtime = build_dir / "runtime"
-        runtime_job = runtime_build(runtime)
-    builds, tests = unit_tests(build_dir, runtime, runtime_job)
-    harness_builds, harness = harness_tests(build_dir)
-    tests = [test for test in tests + harness + check_tests(build_dir) if selected(test, patterns)]
+        runtime_job = runtime_build(runtime, args.coverage)
+    builds, tests = unit_tests(build_dir, runtime, runtime_job, args.coverage)
+    harness_builds, harness = harness_tests(build_dir, args.coverage)
+    simulations = tests + harness
+    tests = [test for test in simulations + check_tests(build_dir) if selected(test, patterns)]
+    if args.coverage:
+        check = coverage_check(build_dir, [test for test in simulations if test in tests])
+        if selected(check, patterns):
+            tests.append(check)
     if not tests:
         print(f"no test matches {args.tests!r}")
         return 1
@@ -408,6 +447,11 @@ def main():
             print(test.name)
         return 0
     log_dir.mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        folder = build_dir / "coverage"
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "runs.txt").write_text("".join(
+            f"{test.name} {test.coverage.name}\n" for test in tests if test.coverage is not None))
 
     # the harness build is the longest job, so it starts first, and builds go ahead of tests
     needed = set()

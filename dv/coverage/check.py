@@ -1,0 +1,395 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import fnmatch
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+# units in report order, each with the design files it holds
+UNITS = [
+    ("register block", ["rtl/ctrl/mk_regs*.sv"]),
+    ("job engine", ["rtl/ctrl/mk_job_engine*.sv"]),
+    ("control manager", ["rtl/ctrl/mk_ctl_axi.sv"]),
+    ("index streamer", ["rtl/ctrl/mk_index_streamer*.sv"]),
+    ("row address generator", ["rtl/port/mk_row_addr*.sv"]),
+    ("hot-row cache", ["rtl/cache/*.sv"]),
+    ("reorder buffer", ["rtl/port/mk_rob*.sv"]),
+    ("unpack", ["rtl/port/mk_unpack.sv"]),
+    ("reduction datapath", ["rtl/port/mk_reduce*.sv"]),
+    ("output writer", ["rtl/ctrl/mk_out_writer*.sv"]),
+    ("power controller", ["rtl/ctrl/mk_power_ctrl.sv"]),
+    ("floating point", ["rtl/fp/*.sv"]),
+    ("library", ["rtl/lib/*.sv"]),
+    ("top level", ["rtl/top/*.sv", "rtl/port/mk_port.sv"]),
+    ("packages and interfaces", ["rtl/pkg/*.sv", "rtl/if/*.sv"]),
+]
+
+# State machines of the control units, each a case statement on its state register. Verilator
+# finds no state machine behind a synchronous reset, so every line and branch point between the
+# case and its endcase must be hit instead.
+STATE_MACHINES = [
+    ("rtl/ctrl/mk_regs.sv", "state"),
+    ("rtl/ctrl/mk_job_engine.sv", "stage"),
+    ("rtl/ctrl/mk_job_engine_check.sv", "state"),
+    ("rtl/ctrl/mk_index_streamer_fetch.sv", "state"),
+    ("rtl/ctrl/mk_power_ctrl.sv", "state"),
+    ("rtl/cache/mk_row_cache_ways.sv", "state"),
+]
+
+
+def read_list(path):
+    names = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            names += read_list(ROOT / line[3:].strip())
+        elif line and not line.startswith(("#", "-", "+")):
+            names.append(line)
+    return names
+
+
+def relative(name):
+    path = pathlib.Path(name)
+    if path.is_absolute():
+        try:
+            return str(path.resolve().relative_to(ROOT))
+        except ValueError:
+            return str(path)
+    return str(path)
+
+
+def unit_of(name):
+    for unit, patterns in UNITS:
+        if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns):
+            return unit
+    return "other"
+
+
+def cover_name(fields):
+    """A cover point's name without the path down to its cover module, so that both ports and
+    every run add up."""
+    parts = fields.get("h", "").split(".")
+    for index, part in enumerate(parts):
+        if part.startswith("u_mk_") and part.endswith("_cov"):
+            return ".".join([part[2:]] + parts[index + 1:])
+    return fields.get("h", "") or fields.get("o", "")
+
+
+def parse(path, points):
+    """Adds the counts of one data file to points, keyed by source point."""
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = POINT.match(line)
+        if not match:
+            raise ValueError(f"{path}:{number}: unparsed line")
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if item:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        kind = fields.get("t", "")
+        name = relative(fields.get("f", ""))
+        if kind in ("user", "covergroup"):
+            key = (kind, name, cover_name(fields))
+        else:
+            key = (kind, name, fields.get("l", ""), fields.get("n", ""), fields.get("o", ""))
+        entry = points.get(key)
+        if entry is None:
+            entry = points[key] = {"fields": fields, "file": name, "count": 0}
+        entry["count"] += int(match.group(2))
+
+
+def write_merged(points, path):
+    with open(path, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for entry in points.values():
+            key = "".join(f"\x01{name}\x02{value}" for name, value in entry["fields"].items())
+            out.write(f"C '{key}' {entry['count']}\n")
+
+
+def read_exclusions(path):
+    exclusions, errors = [], []
+    if not path.exists():
+        return exclusions, [f"{path.relative_to(ROOT)} is missing"]
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        target, _, reason = line.partition(" ")
+        if not reason.strip():
+            errors.append(f"exclusion on line {number} has no reason")
+            continue
+        if target.startswith("cover:"):
+            exclusions.append({"cover": target[6:], "reason": reason.strip(), "used": 0})
+            continue
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", target)
+        if not match:
+            errors.append(f"exclusion on line {number} names no file and lines")
+            continue
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        exclusions.append({"file": match.group(1), "first": first, "last": last,
+                           "reason": reason.strip(), "used": 0})
+    return exclusions, errors
+
+
+def excluded(key, entry, exclusions):
+    kind = key[0]
+    for exclusion in exclusions:
+        if "cover" in exclusion:
+            if kind in ("user", "covergroup") and key[2] == exclusion["cover"]:
+                exclusion["used"] += 1
+                return exclusion
+        elif kind not in ("user", "covergroup") and entry["file"] == exclusion["file"]:
+            line = int(entry["fields"].get("l", "0") or 0)
+            if exclusion["first"] <= line <= exclusion["last"]:
+                exclusion["used"] += 1
+                return exclusion
+    return None
+
+
+def state_machine_ranges():
+    """Line ranges of every case statement on a listed state register."""
+    ranges = []
+    for name, variable in STATE_MACHINES:
+        path = ROOT / name
+        if not path.exists():
+            raise ValueError(f"state machine file {name} is missing")
+        lines = path.read_text().splitlines()
+        opening = re.compile(r"\b(unique\s+|priority\s+)?case\s*\(\s*" + re.escape(variable) + r"\s*\)")
+        found = False
+        for index, line in enumerate(lines):
+            if not opening.search(line):
+                continue
+            depth = 0
+            for last in range(index, len(lines)):
+                depth += len(re.findall(r"\bcase[zx]?\s*\(", lines[last]))
+                depth -= len(re.findall(r"\bendcase\b", lines[last]))
+                if depth == 0:
+                    break
+            ranges.append((name, index + 1, last + 1))
+            found = True
+        if not found:
+            raise ValueError(f"no case on {variable} in {name}")
+    return ranges
+
+
+def in_state_machine(name, line, ranges):
+    return any(name == file and first <= line <= last for file, first, last in ranges)
+
+
+def source_line(name, line, cache={}):
+    if name not in cache:
+        path = ROOT / name
+        cache[name] = path.read_text(errors="replace").splitlines() if path.exists() else []
+    lines = cache[name]
+    return lines[line - 1].strip() if 0 < line <= len(lines) else ""
+
+
+def spanned(entry):
+    """Source lines of a line or branch point, from its S field (such as 117,119,126-131)."""
+    lines = set()
+    for part in entry["fields"].get("S", "").split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Merge the coverage data files and check them.")
+    parser.add_argument("--data", default="build/ci/coverage", help="folder of the data files")
+    parser.add_argument("--runs", default="", help="list of runs and their data files")
+    parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
+    parser.add_argument("--annotate", action="store_true",
+                        help="also write sources annotated by verilator_coverage")
+    args = parser.parse_args()
+
+    folder = pathlib.Path(args.data).resolve()
+    runs = pathlib.Path(args.runs) if args.runs else folder / "runs.txt"
+    problems = []
+
+    # data files of this run
+    if not runs.exists():
+        print(f"FAIL: {runs} is missing")
+        return 1
+    files = [line.split()[1] for line in runs.read_text().splitlines() if line.strip()]
+    if not files:
+        problems.append("no run wrote coverage")
+    points = {}
+    for name in files:
+        path = folder / name
+        if not path.exists():
+            problems.append(f"data file {name} is missing")
+            continue
+        try:
+            parse(path, points)
+        except (OSError, ValueError) as error:
+            problems.append(str(error))
+    write_merged(points, folder / "merged.dat")
+
+    design = {relative(name) for name in read_list(ROOT / "rtl" / "mk_emb.f")}
+    exclusions, errors = read_exclusions(pathlib.Path(args.exclusions))
+    problems += errors
+    try:
+        ranges = state_machine_ranges()
+    except ValueError as error:
+        ranges = []
+        problems.append(str(error))
+
+    # tally
+    tally = collections.defaultdict(lambda: collections.Counter())
+    missed = collections.defaultdict(list)
+    covers = []
+    stale = []
+    fsm_missed = []
+    state_points = collections.Counter()
+    source_lines = collections.defaultdict(dict)
+    excluded_points = []
+    for key, entry in sorted(points.items(), key=lambda item: str(item[0])):
+        kind, name = key[0], entry["file"]
+        hit = entry["count"] > 0
+        if kind in ("user", "covergroup"):
+            if not name.startswith("dv/coverage/"):
+                continue
+            if not (ROOT / name).exists():
+                stale.append(key[2])
+                continue
+            exclusion = excluded(key, entry, exclusions) if not hit else None
+            covers.append((key[2], entry["count"], exclusion))
+            continue
+        if name not in design:
+            continue
+        unit = unit_of(name)
+        exclusion = excluded(key, entry, exclusions) if not hit else None
+        if exclusion is not None:
+            excluded_points.append((unit, kind, name, entry, exclusion))
+            continue
+        if kind in ("line", "branch") and in_state_machine(
+                name, int(entry["fields"].get("l", 0) or 0), ranges):
+            state_points["total"] += 1
+            state_points["hit"] += hit
+        if kind in ("line", "branch"):
+            for line in spanned(entry):
+                source_lines[name][line] = source_lines[name].get(line, False) or hit
+        kind_name = {"fsm_state": "fsm", "fsm_arc": "fsm"}.get(kind, kind)
+        tally[unit][kind_name + " total"] += 1
+        tally[unit][kind_name + " hit"] += hit
+        if not hit:
+            missed[unit].append((kind, name, entry))
+            if kind in ("line", "branch") and in_state_machine(
+                    name, int(entry["fields"].get("l", 0) or 0), ranges):
+                fsm_missed.append((name, entry))
+
+    for exclusion in exclusions:
+        if exclusion["used"] == 0:
+            where = exclusion.get("cover") or f"{exclusion['file']}:{exclusion['first']}"
+            problems.append(f"exclusion {where} matches no missed point")
+
+    for name, lines in source_lines.items():
+        unit = unit_of(name)
+        tally[unit]["source total"] += len(lines)
+        tally[unit]["source hit"] += sum(lines.values())
+
+    # report
+    out = []
+    total = collections.Counter()
+    out.append(f"{'unit':24} {'source lines':>18} {'line points':>16} {'branches':>16} "
+               f"{'fsm':>12} {'toggles':>18}")
+    for unit, _ in UNITS + [("other", [])]:
+        counts = tally.get(unit)
+        if not counts:
+            continue
+        total.update(counts)
+        cells = []
+        for kind in ("source", "line", "branch", "fsm", "toggle"):
+            hit, count = counts[kind + " hit"], counts[kind + " total"]
+            cells.append(f"{hit}/{count} {percent(hit, count):5.1f}%" if count else "-")
+        out.append(f"{unit:24} {cells[0]:>18} {cells[1]:>16} {cells[2]:>16} {cells[3]:>12} "
+                   f"{cells[4]:>18}")
+    line_percent = percent(total["source hit"], total["source total"])
+    branch_percent = percent(total["branch hit"], total["branch total"])
+    out.append(f"design: {total['source hit']} of {total['source total']} source lines "
+               f"({line_percent:.1f}%), {total['line hit']} of {total['line total']} line points "
+               f"({percent(total['line hit'], total['line total']):.1f}%), "
+               f"{total['branch hit']} of {total['branch total']} branches ({branch_percent:.1f}%), "
+               f"{total['fsm hit']} of {total['fsm total']} state machine points found by "
+               f"Verilator, {total['toggle hit']} of {total['toggle total']} toggles "
+               f"(control unit benches only)")
+    out.append(f"control state machines: {state_points['hit']} of {state_points['total']} line and "
+               f"branch points hit in {len(ranges)} case statements")
+    out.append("")
+
+    hit_covers = sum(1 for _, count, _ in covers if count)
+    out.append(f"cover points: {hit_covers} of {len(covers)} hit")
+    for name in sorted(set(stale)):
+        out.append(f"  left out, its source file is gone: {name}")
+    for name, count, exclusion in sorted(covers):
+        note = f"  excluded: {exclusion['reason']}" if exclusion else ""
+        out.append(f"  {'hit ' if count else 'MISS'} {count:9d}  {name}{note}")
+    out.append("")
+
+    out.append("missed design points by unit (toggles not listed)")
+    for unit, _ in UNITS + [("other", [])]:
+        rows = [row for row in missed.get(unit, []) if row[0] != "toggle"]
+        if not rows:
+            continue
+        out.append(f"  {unit}")
+        for kind, name, entry in sorted(rows, key=lambda row: (row[1], int(row[2]["fields"].get("l", 0)))):
+            line = int(entry["fields"].get("l", 0) or 0)
+            what = entry["fields"].get("o", "")
+            out.append(f"    {name}:{line} {kind} {what}: {source_line(name, line)}")
+    out.append("")
+    out.append(f"excluded points: {len(excluded_points)}")
+    for unit, kind, name, entry, exclusion in excluded_points:
+        out.append(f"  {name}:{entry['fields'].get('l', '')} {kind}: {exclusion['reason']}")
+
+    report = "\n".join(out) + "\n"
+    (folder / "report.txt").write_text(report)
+    print(report)
+
+    # checks
+    if total["source total"] == 0:
+        problems.append("no design line was instrumented")
+    if line_percent < LINE_TARGET:
+        problems.append(f"line coverage {line_percent:.1f}% is below {LINE_TARGET:.0f}%")
+    if branch_percent < BRANCH_TARGET:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {BRANCH_TARGET:.0f}%")
+    for name, entry in fsm_missed:
+        problems.append(f"state machine {entry['fields'].get('t', '')} point "
+                        f"{name}:{entry['fields'].get('l', '')} missed")
+    if not covers:
+        problems.append("no cover point in the data")
+    for name, count, exclusion in covers:
+        if not count and exclusion is None:
+            problems.append(f"cover point {name} missed")
+
+    if args.annotate:
+        result = subprocess.run(["verilator_coverage", "--annotate", str(folder / "annotated"),
+                                 str(folder / "merged.dat")], capture_output=True, text=True)
+        if result.returncode != 0:
+            problems.append("verilator_coverage --annotate failed: " + result.stderr.strip())
+
+    if problems:
+        for problem in problems:
+            print(f"FAIL: {problem}")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

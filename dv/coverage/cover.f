@@ -1,0 +1,10 @@
+dv/coverage/mk_emb_cov.sv
+dv/coverage/mk_job_engine_cov.sv
+dv/coverage/mk_index_streamer_former_cov.sv
+dv/coverage/mk_regs_cov.sv
+dv/coverage/mk_power_ctrl_cov.sv
+dv/coverage/mk_rob_cov.sv
+dv/coverage/mk_row_cache_cov.sv
+dv/coverage/mk_row_cache_ways_cov.sv
+dv/coverage/mk_unpack_cov.sv
+dv/coverage/mk_reduce_cov.sv

@@ -1,0 +1,151 @@
+module mk_emb_cov
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+
+    input logic m0_arvalid,
+    input logic m0_arready,
+    input logic m0_rvalid,
+    input logic m0_rready,
+    input logic m0_rlast,
+    input logic m1_arvalid,
+    input logic m1_arready,
+    input logic m1_rvalid,
+    input logic m1_rready,
+    input logic m1_rlast,
+
+    input logic start_valid,
+    input job_t start_job,
+
+    input logic [JOB_SLOTS-1:0] index_error,
+    input logic [JOB_SLOTS-1:0] offset_error,
+    input logic [JOB_SLOTS-1:0] array_error,
+    input logic [JOB_SLOTS-1:0] read_error,
+    input logic [JOB_SLOTS-1:0] write_error,
+
+    input logic table_write,
+    input logic [TABLE_ID_WIDTH-1:0] table_written,
+    input logic check_waiting,
+    input logic [TABLE_ID_WIDTH-1:0] check_table
+);
+
+  import "DPI-C" function void mk_coverage_write();
+
+  // The harness has its own main, so the data file is written here at the end of the run. The
+  // file name comes from +verilator+coverage+file+.
+  final mk_coverage_write();
+
+  // bursts in flight per row manager
+  logic [15:0] port0_bursts;
+  logic [15:0] port1_bursts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port0_bursts <= '0;
+      port1_bursts <= '0;
+    end else begin
+      port0_bursts <= port0_bursts + 16'(m0_arvalid && m0_arready)
+          - 16'(m0_rvalid && m0_rready && m0_rlast);
+      port1_bursts <= port1_bursts + 16'(m1_arvalid && m1_arready)
+          - 16'(m1_rvalid && m1_rready && m1_rlast);
+    end
+  end
+
+  c_rows_on_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) port0_bursts != '0 && port1_bursts != '0);
+
+  // reset
+  c_reset_with_reads_in_flight :
+  cover property (@(posedge clk) !rst_n && (port0_bursts != '0 || port1_bursts != '0));
+
+  c_apb_access_first_cycle_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && psel);
+
+  // job errors
+  c_index_error_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) index_error != '0);
+
+  c_offset_error :
+  cover property (@(posedge clk) disable iff (!rst_n) offset_error != '0);
+
+  c_array_error :
+  cover property (@(posedge clk) disable iff (!rst_n) array_error != '0);
+
+  c_row_read_error_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) read_error != '0);
+
+  c_output_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) write_error != '0);
+
+  c_table_rewritten_for_posted_job :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      table_write && check_waiting && check_table == table_written);
+
+  // job shapes
+  covergroup job_shape_cg with function sample (job_t shape);
+    option.per_instance = 1;
+    row_format: coverpoint shape.table_desc.format {
+      bins fp32 = {FORMAT_FP32};
+      bins fp16 = {FORMAT_FP16};
+      bins bf16 = {FORMAT_BF16};
+      bins int8 = {FORMAT_INT8};
+      bins int4 = {FORMAT_INT4};
+    }
+    pool: coverpoint shape.pool {
+      bins sum = {POOL_SUM};
+      bins weighted_sum = {POOL_WEIGHTED_SUM};
+      bins mean = {POOL_MEAN};
+      bins max = {POOL_MAX};
+    }
+    output_format: coverpoint shape.output_format {
+      bins fp32 = {OUTPUT_FP32}; bins fp16 = {OUTPUT_FP16}; bins bf16 = {OUTPUT_BF16};
+    }
+    index_width: coverpoint shape.index64 {bins bits32 = {1'b0}; bins bits64 = {1'b1};}
+    range_rule: coverpoint shape.range_rule {bins zero = {RANGE_ZERO}; bins abort = {RANGE_ABORT};}
+    dim: coverpoint shape.table_desc.dim {
+      bins smallest = {8};
+      bins below_one_word = {[9 : 63]};
+      bins one_word = {64};
+      bins several_words = {[65 : 1023]};
+      bins largest = {1024};
+    }
+    cacheable: coverpoint shape.table_desc.cacheable {bins off = {1'b0}; bins on = {1'b1};}
+    format_pool_output: cross row_format, pool, output_format;
+  endgroup
+
+  job_shape_cg job_shape = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && start_valid) job_shape.sample(start_job);
+  end
+
+endmodule
+
+bind mk_emb mk_emb_cov u_mk_emb_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .m0_arvalid(m0_arvalid),
+    .m0_arready(m0_arready),
+    .m0_rvalid(m0_rvalid),
+    .m0_rready(m0_rready),
+    .m0_rlast(m0_rlast),
+    .m1_arvalid(m1_arvalid),
+    .m1_arready(m1_arready),
+    .m1_rvalid(m1_rvalid),
+    .m1_rready(m1_rready),
+    .m1_rlast(m1_rlast),
+    .start_valid(jobs.start_valid),
+    .start_job(jobs.job[jobs.start_slot]),
+    .index_error(events_streamer.index_error),
+    .offset_error(events_streamer.offset_error),
+    .array_error(events_streamer.array_error),
+    .read_error(events_port0.read_error | events_port1.read_error),
+    .write_error(events_writer.write_error),
+    .table_write(regs.table_write_enable),
+    .table_written(regs.table_address),
+    .check_waiting(job_engine.check_state == 2'd1 && job_engine.check_seq != job_engine.fetch_seq),
+    .check_table(job_engine.check_descriptor[0][TABLE_ID_WIDTH-1:0])
+);

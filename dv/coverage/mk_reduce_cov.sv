@@ -1,0 +1,73 @@
+module mk_reduce_cov
+  import mk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic accept,
+    input logic discard,
+    input pool_mode_e pool,
+    input lane_data_t value,
+    input group_mask_t groups,
+    input logic [31:0] weight
+);
+
+  logic weighted;
+  logic max_step;
+  logic [LANES-1:0] lane_nan;
+  logic [LANES-1:0] lane_positive_infinity;
+  logic [LANES-1:0] lane_negative_infinity;
+  logic [LANES-1:0] lane_subnormal;
+
+  assign weighted = accept && !discard && pool == POOL_WEIGHTED_SUM;
+  assign max_step = accept && !discard && pool == POOL_MAX;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic live;
+
+    assign live = groups[lane/GROUP_LANES];
+    assign lane_nan[lane] = live && value[lane][30:23] == 8'hFF && value[lane][22:0] != '0;
+    assign lane_positive_infinity[lane] = live && value[lane] == 32'h7F80_0000;
+    assign lane_negative_infinity[lane] = live && value[lane] == 32'hFF80_0000;
+    assign lane_subnormal[lane] = live && value[lane][30:23] == 8'h00 && value[lane][22:0] != '0;
+  end
+
+  // weights
+  c_weight_nan :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      weighted && weight[30:23] == 8'hFF && weight[22:0] != '0);
+
+  c_weight_positive_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted && weight == 32'h7F80_0000);
+
+  c_weight_negative_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) weighted && weight == 32'hFF80_0000);
+
+  c_weight_subnormal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      weighted && weight[30:23] == 8'h00 && weight[22:0] != '0);
+
+  // max pooling
+  c_max_nan :
+  cover property (@(posedge clk) disable iff (!rst_n) max_step && lane_nan != '0);
+
+  c_max_positive_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) max_step && lane_positive_infinity != '0);
+
+  c_max_negative_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) max_step && lane_negative_infinity != '0);
+
+  c_max_subnormal :
+  cover property (@(posedge clk) disable iff (!rst_n) max_step && lane_subnormal != '0);
+
+endmodule
+
+bind mk_reduce mk_reduce_cov u_mk_reduce_cov (
+    .clk(clk),
+    .rst_n(rst_n),
+    .accept(step.valid && step.ready),
+    .discard(step.discard),
+    .pool(jobs.job[step.slot].pool),
+    .value(step.value),
+    .groups(step.groups),
+    .weight(step.weight)
+);
