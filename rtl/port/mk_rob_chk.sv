@@ -60,7 +60,12 @@ module mk_rob_chk #(
     input logic                   hit_valid,
     input logic                   hit_ready,
     input logic                   write_valid,
-    input logic                   write_ready
+    input logic                   write_ready,
+
+    // missed runs towards the tracker
+    input logic                   run_valid,
+    input logic                   run_ready,
+    input logic [BEATS_WIDTH-1:0] run_beats
 );
 
   import mk_pkg::*;
@@ -316,6 +321,16 @@ module mk_rob_chk #(
   hit_write_granted :
   assert property (@(posedge clk) disable iff (!rst_n) hit_write |-> hit_valid && hit_ready);
 
+  run_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid |-> run_beats != '0 && run_beats <= BEATS_WIDTH'(16));
+
+  run_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid && !run_ready |=> run_valid && $stable(
+      run_beats
+  ));
+
   // request checks
   beat_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> need_beats == expected_beats);
@@ -410,5 +425,8 @@ bind mk_rob mk_rob_chk #(
     .hit_valid(hit_valid),
     .hit_ready(hit_ready),
     .write_valid(write_valid),
-    .write_ready(write_ready)
+    .write_ready(write_ready),
+    .run_valid(run_valid),
+    .run_ready(run_ready),
+    .run_beats(run_beats)
 );

@@ -72,6 +72,9 @@ module mk_rob_lookup #(
   localparam int unsigned ROW_WIDTH = $clog2(ROW_DEPTH);
   localparam int unsigned RESULT_WIDTH = $clog2(RESULT_DEPTH);
   localparam int unsigned CONTEXT_BITS = ENTRY_WIDTH + BEAT_INDEX_WIDTH + BEATS_WIDTH;
+  // a run is pushed at this length, so that a long row that misses starts its reads early
+  localparam int unsigned RUN_BEATS = 16;
+  localparam int unsigned RUN_LENGTH_WIDTH = $clog2(RUN_BEATS);
 
   if (ROW_DEPTH != 2 ** ROW_WIDTH || RESULT_DEPTH != 2 ** RESULT_WIDTH) begin : g_size_check
     $error("ROW_DEPTH and RESULT_DEPTH must be powers of two");
@@ -194,6 +197,8 @@ module mk_rob_lookup #(
   logic [BEATS_WIDTH-1:0] result_index;
   logic result_last;
   logic run_open;
+  logic run_full;
+  logic [RUN_LENGTH_WIDTH-1:0] run_length;
   logic [BEATS_WIDTH-1:0] run_start;
   logic [BEATS_WIDTH-1:0] run_first;
   logic [BEATS_WIDTH-1:0] run_end;
@@ -207,8 +212,10 @@ module mk_rob_lookup #(
   assign head_hit = result_waiting && result_head.hit;
   assign head_miss = result_waiting && !result_head.hit;
 
-  // an open run is pushed when a hit ends it, a miss on the last beat pushes the run it ends
-  assign run_valid = run_open && head_hit || head_miss && result_last;
+  // an open run is pushed when a hit ends it, and a miss pushes the run it ends on the row's last
+  // beat or at RUN_BEATS beats
+  assign run_full = run_open && run_length == RUN_LENGTH_WIDTH'(RUN_BEATS - 1);
+  assign run_valid = run_open && head_hit || head_miss && (result_last || run_full);
   assign run_first = run_open ? run_start : result_index;
   assign run_end = head_hit ? result_index : result_index + 1'b1;
 
@@ -228,7 +235,7 @@ module mk_rob_lookup #(
   assign hit_tail_second = row.quantized && result_index == row.tail_beat + 1'b1;
   assign hit_tail_shift = row.tail_shift;
 
-  assign result_pop = head_hit ? hit_valid && hit_ready : head_miss && (!result_last || run_ready);
+  assign result_pop = head_hit ? hit_valid && hit_ready : head_miss && (!run_valid || run_ready);
   assign row_done = result_pop && result_last;
 
   assign reserve_valid = result_pop && !result_head.hit && result_head.reserved;
@@ -246,6 +253,7 @@ module mk_rob_lookup #(
       result_write <= '0;
       result_read <= '0;
       run_open <= 1'b0;
+      run_length <= '0;
     end else begin
       if (push_valid && push_ready) row_write <= row_write + 1'b1;
       if (issue_load && issue_last) row_issue <= row_issue + 1'b1;
@@ -254,6 +262,8 @@ module mk_rob_lookup #(
       if (result_pop) result_read <= result_read + 1'b1;
       if (run_valid && run_ready) run_open <= 1'b0;
       else if (result_pop && !result_head.hit) run_open <= 1'b1;
+      if (result_pop && !result_head.hit)
+        run_length <= run_open ? run_length + 1'b1 : RUN_LENGTH_WIDTH'(1);
     end
   end
 

@@ -12,6 +12,9 @@ module tb_rob #(
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned STALL_LIMIT = 20_000;
   localparam int unsigned FULL_ROW_BEATS = BEAT_SLOTS / ENTRIES;
+  // cycles from a missed beat's lookup result to the issue of its read, with arready high and
+  // one result a cycle
+  localparam int unsigned MISS_WAIT_LIMIT = 24;
 
   typedef logic [ADDR_WIDTH-7:0] beat_address_t;
 
@@ -22,7 +25,8 @@ module tb_rob #(
     PHASE_FULL_BEATS,
     PHASE_PAGE,
     PHASE_FOUR_BEATS,
-    PHASE_HOT
+    PHASE_HOT,
+    PHASE_LONG
   } phase_e;
 
   // accepted row and what the bench knew about its slot then
@@ -218,6 +222,9 @@ module tb_rob #(
   int unsigned fills;
   int unsigned error_fills;
   int unsigned lookups_sent;
+  bit lookup_delay_fixed;
+  longint unsigned miss_result_time[line_address_t];
+  int unsigned max_miss_wait;
 
   // row generation
   function automatic address_t random_base();
@@ -271,6 +278,11 @@ module tb_rob #(
       format = FORMAT_FP32;
       dim = dim_t'(16 * FULL_ROW_BEATS);
       offset = '0;
+    end else if (kind == PHASE_LONG) begin
+      // 64 or 65 beats, every one looked up
+      format = FORMAT_FP32;
+      dim = 1024;
+      request.cacheable = 1'b1;
     end else if (choice < 20) begin
       // one beat
       format = random_below(2) == 0 ? FORMAT_FP16 : FORMAT_BF16;
@@ -444,13 +456,15 @@ module tb_rob #(
       cache.result_valid <= 1'b0;
       cache.fill_ready   <= 1'b0;
       lookups.delete();
+      miss_result_time.delete();
       pending_lines.delete();
       last_result_time = 0;
     end else begin
       if (cache.lookup_valid && cache.lookup_ready) begin
         lookup_t lookup;
         logic [63:0] ready_time;
-        ready_time = cycle + 64'(2 + random_below(random_below(4) == 0 ? 12 : 3));
+        ready_time = lookup_delay_fixed ? cycle + 64'(2) :
+            cycle + 64'(2 + random_below(random_below(4) == 0 ? 12 : 3));
         if (ready_time <= last_result_time) ready_time = last_result_time + 1;
         last_result_time = ready_time;
         lookup.line = cache.lookup_line;
@@ -486,6 +500,7 @@ module tb_rob #(
           end
         end else begin
           miss_beats++;
+          miss_result_time[lookup.line] = cycle + 1;
           if (!pending_lines.exists(lookup.line) && random_below(100) < reserve_percent) begin
             cache_way_t way;
             way = cache_way_t'(random_below(CACHE_WAYS));
@@ -550,6 +565,16 @@ module tb_rob #(
           $fatal(1, "burst at %h of %0d beats crosses 4 KB", axi.araddr, axi.arlen + 1);
         end
         if (32'(axi.arid) >= IDS) $fatal(1, "id %0d out of range", axi.arid);
+        for (int beat = 0; beat <= int'(axi.arlen); beat++) begin
+          line_address_t line;
+          line = line_address_t'(axi.araddr[ADDR_WIDTH-1:6] + beat_address_t'(beat));
+          if (miss_result_time.exists(line)) begin
+            if (cycle - miss_result_time[line] > 64'(max_miss_wait)) begin
+              max_miss_wait = int'(cycle - miss_result_time[line]);
+            end
+            miss_result_time.delete(line);
+          end
+        end
         read.beat_address = axi.araddr[ADDR_WIDTH-1:6];
         read.beats = axi.arlen + 1;
         read.sent = 0;
@@ -915,6 +940,27 @@ module tb_rob #(
     drain();
   endtask
 
+  // long rows that all miss, with one lookup result a cycle and arready high, so that a missed
+  // beat's read issues within MISS_WAIT_LIMIT cycles of its result
+  task automatic measure_miss_wait();
+    set_cache(1'b1, 0, 100, 100, 100, 0, 0);
+    set_traffic(200, 264, 100, 100, 100, 100);
+    lookup_delay_fixed = 1'b1;
+    max_miss_wait = 0;
+    phase = PHASE_LONG;
+    wait_rows(ROWS / 40);
+    drain();
+    lookup_delay_fixed = 1'b0;
+    set_cache(1'b0, 0, 0, 100, 100, 0, 0);
+    $display(
+        "long rows, every beat missing: longest wait from a missed result to its read %0d cycles",
+        max_miss_wait);
+    if (ENTRIES == ROB_ENTRIES && IDS == READ_IDS && max_miss_wait > MISS_WAIT_LIMIT) begin
+      $fatal(1, "a missed beat waited %0d cycles for its read, over %0d", max_miss_wait,
+             MISS_WAIT_LIMIT);
+    end
+  endtask
+
   // read data cycles at memory latency 200 to 264, sink always ready
   task automatic measure(phase_e kind, string name, real minimum);
     int unsigned start_beats;
@@ -950,6 +996,7 @@ module tb_rob #(
     cycle = 0;
     last_progress = 0;
     set_cache(1'b0, 0, 0, 100, 100, 0, 0);
+    lookup_delay_fixed = 1'b0;
     foreach (hot_rows[i]) hot_rows[i] = random_base() | address_t'(4 * random_below(16));
     jobs.active = '1;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
@@ -1025,6 +1072,7 @@ module tb_rob #(
     set_cache(1'b1, 0, 100, 100, 100, 0, 0);
     measure(PHASE_FOUR_BEATS, "four-beat rows, every beat missing and reserved", 0.95);
     set_cache(1'b0, 0, 0, 100, 100, 0, 0);
+    measure_miss_wait();
 
     // reset with reads, lookups and fills in flight, then a row in the first cycle after reset
     abort_period = 4000;
