@@ -474,7 +474,9 @@ void test_abort_small_bags(Env& env) {
          "port 1 %d (address %d, reduction %d), closed at the job engine %d\n",
          peaks.port[0][0], peaks.port[0][1], peaks.port[0][2], peaks.port[1][0], peaks.port[1][1], peaks.port[1][2],
          peaks.engine_closed);
-  const int least = static_cast<int>(env.h.options.number("least_discards", 4));
+  // Empty bags go straight to the output writer, so a port discards at most one bag of a slot in
+  // its address generator and one in its reduction datapath in a cycle.
+  const int least = static_cast<int>(env.h.options.number("least_discards", 2));
   if (std::max(peaks.port[0][0], peaks.port[1][0]) < least)
     fail(format("no port discarded %d bags of one slot in one cycle", least));
 }

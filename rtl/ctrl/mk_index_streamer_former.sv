@@ -33,6 +33,7 @@ module mk_index_streamer_former
 
     mk_bag_if.streamer port0,
     mk_bag_if.streamer port1,
+    mk_bag_if.empty_source empty_bags,
 
     // accounting and out-of-range reports
     output logic  [JOB_SLOTS-1:0][1:0] bags_sent,
@@ -82,12 +83,20 @@ module mk_index_streamer_former
 
   logic [1:0] header_accept;
   logic [1:0] header_free;
-  logic [1:0] header_nonempty;
 
   assign header_accept = header_valid_q & header_ready;
-  assign header_free = ~header_valid_q | header_ready;
-  assign header_nonempty[0] = header_valid_q[0] && header_q[0].count != '0;
-  assign header_nonempty[1] = header_valid_q[1] && header_q[1].count != '0;
+  assign header_free   = ~header_valid_q | header_ready;
+
+  // empty bags go to the output writer, so they never wait behind rows in a port
+  logic empty_valid_q;
+  bag_header_t empty_q;
+  logic empty_accept;
+  logic empty_free;
+
+  assign empty_bags.header_valid = empty_valid_q;
+  assign empty_bags.header = empty_q;
+  assign empty_accept = empty_valid_q && empty_bags.header_ready;
+  assign empty_free = !empty_valid_q || empty_bags.header_ready;
 
   // bags whose header is accepted and whose records are still to go
   open_bag_t bags_q[2];
@@ -101,6 +110,8 @@ module mk_index_streamer_former
   logic [2:0] window;
   logic window_open;
   logic header_load;
+  logic empty_load;
+  logic port_load;
 
   assign job_done = sequence_loaded && (stop[job_slot] || sequence_number == job_bags);
   assign choice = queued_rows[1] < queued_rows[0];
@@ -108,12 +119,14 @@ module mk_index_streamer_former
   // a non-empty header waits until the bag ahead of it has at most a couple of
   // cycles of records left, so that queued_rows reflects that bag when the
   // port is chosen
-  assign window = 3'(bag_count_q) + 3'(header_nonempty[0]) + 3'(header_nonempty[1]);
+  assign window = 3'(bag_count_q) + 3'(header_valid_q[0]) + 3'(header_valid_q[1]);
   assign window_open = window == '0 || (window == 3'd1 && bag_count_q == 2'd1 &&
       32'(bags_q[0].remaining) <= LOOKAHEAD_RECORDS);
 
-  assign header_load = sequence_loaded && !job_done && count_valid && header_free[choice] &&
-      (count_value == '0 || window_open);
+  assign header_load = sequence_loaded && !job_done && count_valid &&
+      (count_value == '0 ? empty_free : header_free[choice] && window_open);
+  assign empty_load = header_load && count_value == '0;
+  assign port_load = header_load && count_value != '0;
   assign count_pop = header_load;
 
   always_ff @(posedge clk) begin
@@ -136,12 +149,12 @@ module mk_index_streamer_former
   for (genvar port = 0; port < 2; port++) begin : g_header
     always_ff @(posedge clk) begin
       if (!rst_n) header_valid_q[port] <= 1'b0;
-      else if (header_load && choice == 1'(port)) header_valid_q[port] <= 1'b1;
+      else if (port_load && choice == 1'(port)) header_valid_q[port] <= 1'b1;
       else if (header_ready[port]) header_valid_q[port] <= 1'b0;
     end
 
     always_ff @(posedge clk) begin
-      if (header_load && choice == 1'(port)) begin
+      if (port_load && choice == 1'(port)) begin
         header_q[port] <= '{
             slot: job_slot,
             number: sequence_number,
@@ -149,6 +162,23 @@ module mk_index_streamer_former
             output_address: sequence_address
         };
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) empty_valid_q <= 1'b0;
+    else if (empty_load) empty_valid_q <= 1'b1;
+    else if (empty_bags.header_ready) empty_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (empty_load) begin
+      empty_q <= '{
+          slot: job_slot,
+          number: sequence_number,
+          count: '0,
+          output_address: sequence_address
+      };
     end
   end
 
@@ -294,11 +324,11 @@ module mk_index_streamer_former
   logic push;
   open_bag_t pushed;
 
-  assign push = |(header_accept & header_nonempty);
+  assign push = |header_accept;
 
   always_comb begin
     pushed = '{slot: header_q[0].slot, port: 1'b0, remaining: header_q[0].count};
-    if (header_accept[1] && header_nonempty[1]) begin
+    if (header_accept[1]) begin
       pushed = '{slot: header_q[1].slot, port: 1'b1, remaining: header_q[1].count};
     end
   end
@@ -326,6 +356,7 @@ module mk_index_streamer_former
     for (int port = 0; port < 2; port++) begin
       if (header_accept[port]) bags_sent[header_q[port].slot] += 2'd1;
     end
+    if (empty_accept) bags_sent[empty_q.slot] += 2'd1;
     rows_flagged[current.slot] = flag_count;
   end
 
@@ -336,6 +367,7 @@ module mk_index_streamer_former
       if (header_valid_q[port]) holds[header_q[port].slot] = 1'b1;
       if (record_valid_q[port] != 2'b00) holds[record_slot_q[port]] = 1'b1;
     end
+    if (empty_valid_q) holds[empty_q.slot] = 1'b1;
     if (bag_count_q != '0) holds[bags_q[0].slot] = 1'b1;
     if (bag_count_q == 2'd2) holds[bags_q[1].slot] = 1'b1;
   end

@@ -1,24 +1,29 @@
 module mk_index_streamer_former_chk
   import mk_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       header_load,
-    input slot_t                      job_slot,
-    input logic       [JOB_SLOTS-1:0] stop,
-    input logic       [          1:0] header_accept,
-    input logic       [          1:0] header_nonempty,
-    input logic       [          1:0] bag_count,
-    input logic                       push,
-    input logic                       finished,
-    input logic       [          1:0] take,
-    input logic       [          1:0] index_count,
-    input logic       [          1:0] weight_pop,
-    input logic       [          1:0] weight_count,
-    input logic                       count_pop,
-    input logic                       count_valid,
-    input bag_count_t                 remaining,
-    input logic       [          1:0] load
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        header_load,
+    input slot_t                       job_slot,
+    input logic        [JOB_SLOTS-1:0] stop,
+    input logic        [          1:0] header_accept,
+    input logic        [          1:0] header_valid,
+    input bag_count_t                  header0_count,
+    input bag_count_t                  header1_count,
+    input logic                        empty_valid,
+    input logic                        empty_ready,
+    input bag_header_t                 empty_header,
+    input logic        [          1:0] bag_count,
+    input logic                        push,
+    input logic                        finished,
+    input logic        [          1:0] take,
+    input logic        [          1:0] index_count,
+    input logic        [          1:0] weight_pop,
+    input logic        [          1:0] weight_count,
+    input logic                        count_pop,
+    input logic                        count_valid,
+    input bag_count_t                  remaining,
+    input logic        [          1:0] load
 );
 
   logic armed;
@@ -32,7 +37,22 @@ module mk_index_streamer_former_chk
 
   one_open_bag_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      !(header_accept[0] && header_nonempty[0] && header_accept[1] && header_nonempty[1]));
+      !(header_accept[0] && header_accept[1]));
+
+  // ports get bags with rows, the output writer the empty ones
+  port_bags_have_rows :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (!header_valid[0] || header0_count != '0) && (!header_valid[1] || header1_count != '0));
+
+  empty_bags_to_writer :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      empty_valid |-> empty_header.count == '0);
+
+  empty_header_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      empty_valid && !empty_ready |=> empty_valid && $stable(
+      empty_header
+  ));
 
   open_bags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -59,7 +79,12 @@ bind mk_index_streamer_former mk_index_streamer_former_chk u_mk_index_streamer_f
     .job_slot(job_slot),
     .stop(stop),
     .header_accept(header_accept),
-    .header_nonempty(header_nonempty),
+    .header_valid(header_valid_q),
+    .header0_count(header_q[0].count),
+    .header1_count(header_q[1].count),
+    .empty_valid(empty_valid_q),
+    .empty_ready(empty_bags.header_ready),
+    .empty_header(empty_q),
     .bag_count(bag_count_q),
     .push(push),
     .finished(finished),

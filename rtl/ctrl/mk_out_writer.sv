@@ -6,6 +6,7 @@ module mk_out_writer
     input logic rst_n,
     mk_drain_if.sink drain0,
     mk_drain_if.sink drain1,
+    mk_bag_if.empty_sink empty_bags,
     mk_job_if.unit jobs,
     mk_axi_write_if.manager output_write,
     mk_job_event_if.source events,
@@ -49,11 +50,19 @@ module mk_out_writer
     vector_bytes_t length;
   } write_bag_t;
 
+  // bag sources, in round-robin order
+  localparam int unsigned SOURCES = 3;
+
+  typedef enum logic [1:0] {
+    SOURCE_DRAIN0,
+    SOURCE_DRAIN1,
+    SOURCE_EMPTY
+  } source_t;
+
   // bag selection
-  logic bag_active;
-  logic bag_port;
-  logic arbiter_last;
-  logic pick_port;
+  logic [SOURCES-1:0] source_valid;
+  source_t pick;
+  source_t last_pick;
   logic bag_take;
   /* verilator lint_off UNUSEDSIGNAL */
   // the bag number travels for the ports' logs and is not needed here
@@ -61,24 +70,45 @@ module mk_out_writer
   /* verilator lint_on UNUSEDSIGNAL */
   logic write_bag_ready;
   write_bag_t write_bag;
+  logic picked_flush;
+
+  // bag waiting to issue
+  logic next_valid;
+  source_t next_source;
+  output_format_e next_format;
+  logic next_mean;
+  logic next_empty;
+  bag_count_t next_count;
+  logic [2:0] next_offset;
+  vector_bytes_t next_length;
+  dim_t next_dim;
+  logic [4:0] next_words;
+  logic next_flush;
 
   // current bag
+  logic bag_active;
+  source_t bag_source;
   output_format_e bag_format;
   logic bag_mean;
   logic bag_empty;
   bag_count_t bag_count;
   logic [2:0] bag_offset;
   vector_bytes_t bag_length;
+  logic bag_flush;
   dim_t elements_left;
   logic [4:0] words_left;
   logic [CHUNK_INDEX_WIDTH-1:0] chunk_index;
   logic [2:0] slice;
   logic flush_pending;
+  logic bag_finish;
+  logic bag_load;
 
   // word buffer
   lane_data_t word_data;
   logic word_loaded;
   logic word_take;
+  logic word_done;
+  source_t word_source;
   logic word_valid;
   lane_data_t word_in;
 
@@ -120,19 +150,47 @@ module mk_out_writer
   logic [CTL_DATA_WIDTH-1:0] beat_fifo_data;
   logic [CTL_BEAT_BYTES-1:0] beat_fifo_strobe;
 
-  // round-robin bag choice
+  // round-robin bag choice over both ports and the empty bags
+  assign source_valid[SOURCE_DRAIN0] = drain0.bag_valid;
+  assign source_valid[SOURCE_DRAIN1] = drain1.bag_valid;
+  assign source_valid[SOURCE_EMPTY]  = empty_bags.header_valid;
+
+  function automatic source_t source_after(source_t source);
+    return source == SOURCE_EMPTY ? SOURCE_DRAIN0 : source_t'(source + 1'b1);
+  endfunction
+
   always_comb begin
-    if (drain0.bag_valid && drain1.bag_valid) begin
-      pick_port = !arbiter_last;
-    end else begin
-      pick_port = drain1.bag_valid;
+    source_t candidate;
+    logic found;
+    pick = last_pick;
+    candidate = last_pick;
+    found = 1'b0;
+    for (int step = 0; step < SOURCES; step++) begin
+      candidate = source_after(candidate);
+      if (!found && source_valid[candidate]) begin
+        pick  = candidate;
+        found = 1'b1;
+      end
     end
   end
 
-  assign picked_bag = pick_port ? drain1.bag : drain0.bag;
-  assign bag_take = !bag_active && write_bag_ready && (drain0.bag_valid || drain1.bag_valid);
-  assign drain0.bag_ready = bag_take && !pick_port;
-  assign drain1.bag_ready = bag_take && pick_port;
+  always_comb begin
+    case (pick)
+      SOURCE_DRAIN0: picked_bag = drain0.bag;
+      SOURCE_DRAIN1: picked_bag = drain1.bag;
+      default: begin
+        picked_bag = '0;
+        picked_bag.slot = empty_bags.header.slot;
+        picked_bag.output_address = empty_bags.header.output_address;
+        picked_bag.empty = 1'b1;
+      end
+    endcase
+  end
+
+  assign bag_take = source_valid != '0 && write_bag_ready && (!next_valid || bag_load);
+  assign drain0.bag_ready = bag_take && pick == SOURCE_DRAIN0;
+  assign drain1.bag_ready = bag_take && pick == SOURCE_DRAIN1;
+  assign empty_bags.header_ready = bag_take && pick == SOURCE_EMPTY;
 
   always_comb begin
     write_bag.slot = picked_bag.slot;
@@ -144,27 +202,62 @@ module mk_out_writer
     end
   end
 
+  // the flush token is issued only when the vector spills past the beat of its last chunk
+  logic [4:0] last_chunk_end;
+
+  assign last_chunk_end = 5'(write_bag.length - 1'b1);
+  assign picked_flush   = 6'({picked_bag.output_address[4:2], 2'b00}) + 6'(last_chunk_end) > 6'd31;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arbiter_last <= 1'b0;
+      last_pick <= SOURCE_EMPTY;
     end else if (bag_take) begin
-      arbiter_last <= pick_port;
+      last_pick <= pick;
     end
   end
 
-  // current bag state
-  assign word_valid = bag_port ? drain1.word_valid : drain0.word_valid;
-  assign word_in = bag_port ? drain1.word : drain0.word;
+  always_ff @(posedge clk) begin
+    if (!rst_n) next_valid <= 1'b0;
+    else if (bag_take) next_valid <= 1'b1;
+    else if (bag_load) next_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bag_take) begin
+      next_source <= pick;
+      next_format <= jobs.job[picked_bag.slot].output_format;
+      next_mean <= jobs.job[picked_bag.slot].pool == POOL_MEAN && !picked_bag.empty;
+      next_empty <= picked_bag.empty;
+      next_count <= picked_bag.count;
+      next_offset <= picked_bag.output_address[4:2];
+      next_length <= write_bag.length;
+      next_dim <= jobs.job[picked_bag.slot].table_desc.dim;
+      next_words <= picked_bag.empty ? 5'd0 : picked_bag.words;
+      next_flush <= picked_flush;
+    end
+  end
+
+  // The next bag loads in the cycle its predecessor issues its last token, so bags follow each
+  // other without a gap, and its first word is taken in that cycle too.
   assign last_slice = bag_format == OUTPUT_FP32 ? slice == 3'd7 : slice[1:0] == 2'd3;
   assign chunk_elements = bag_format == OUTPUT_FP32 ? dim_t'(8) : dim_t'(CHUNK_LANES);
   assign last_chunk = elements_left <= chunk_elements;
   assign credit_ok = credits_used < CREDIT_WIDTH'(BEAT_FIFO_DEPTH);
   assign chunk_issue = bag_active && !flush_pending && credit_ok && (bag_empty || word_loaded);
   assign flush_issue = bag_active && flush_pending && credit_ok;
-  assign word_take = bag_active && !bag_empty && words_left != '0 && word_valid
-      && (!word_loaded || (chunk_issue && (last_slice || last_chunk)));
-  assign drain0.word_ready = word_take && !bag_port;
-  assign drain1.word_ready = word_take && bag_port;
+  assign bag_finish = flush_issue || chunk_issue && last_chunk && !bag_flush;
+  assign bag_load = next_valid && (!bag_active || bag_finish);
+
+  // word of the current bag, or the first word of the bag that loads
+  assign word_done = chunk_issue && (last_slice || last_chunk);
+  assign word_source = bag_load ? next_source : bag_source;
+  assign word_valid = word_source == SOURCE_DRAIN1 ? drain1.word_valid :
+      word_source == SOURCE_DRAIN0 && drain0.word_valid;
+  assign word_in = word_source == SOURCE_DRAIN1 ? drain1.word : drain0.word;
+  assign word_take = word_valid && (bag_load ? next_words != '0 :
+      bag_active && words_left != '0 && (!word_loaded || word_done));
+  assign drain0.word_ready = word_take && word_source == SOURCE_DRAIN0;
+  assign drain1.word_ready = word_take && word_source == SOURCE_DRAIN1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -172,10 +265,10 @@ module mk_out_writer
       flush_pending <= 1'b0;
       word_loaded <= 1'b0;
     end else begin
-      if (bag_take) begin
+      if (bag_load) begin
         bag_active <= 1'b1;
         flush_pending <= 1'b0;
-      end else if (flush_issue) begin
+      end else if (bag_finish) begin
         bag_active <= 1'b0;
         flush_pending <= 1'b0;
       end else if (chunk_issue && last_chunk) begin
@@ -184,23 +277,24 @@ module mk_out_writer
 
       if (word_take) begin
         word_loaded <= 1'b1;
-      end else if (chunk_issue && (last_slice || last_chunk)) begin
+      end else if (word_done || bag_load) begin
         word_loaded <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bag_take) begin
-      bag_port <= pick_port;
-      bag_format <= jobs.job[picked_bag.slot].output_format;
-      bag_mean <= jobs.job[picked_bag.slot].pool == POOL_MEAN && !picked_bag.empty;
-      bag_empty <= picked_bag.empty;
-      bag_count <= picked_bag.count;
-      bag_offset <= picked_bag.output_address[4:2];
-      bag_length <= write_bag.length;
-      elements_left <= jobs.job[picked_bag.slot].table_desc.dim;
-      words_left <= picked_bag.empty ? 5'd0 : picked_bag.words;
+    if (bag_load) begin
+      bag_source <= next_source;
+      bag_format <= next_format;
+      bag_mean <= next_mean;
+      bag_empty <= next_empty;
+      bag_count <= next_count;
+      bag_offset <= next_offset;
+      bag_length <= next_length;
+      bag_flush <= next_flush;
+      elements_left <= next_dim;
+      words_left <= next_words - 5'(word_take);
       chunk_index <= '0;
       slice <= '0;
     end else begin
@@ -389,7 +483,7 @@ module mk_out_writer
       .outstanding(outstanding)
   );
 
-  assign busy = bag_active || credits_used != '0 || outstanding || drain0.bag_valid
-      || drain1.bag_valid;
+  assign busy = bag_active || next_valid || credits_used != '0 || outstanding || drain0.bag_valid
+      || drain1.bag_valid || empty_bags.header_valid;
 
 endmodule

@@ -27,9 +27,13 @@ module mk_out_writer_axi
 
   localparam int unsigned WRITE_BAG_DEPTH = 4;
   localparam int unsigned BURST_QUEUE_DEPTH = 4;
-  localparam int unsigned RESPONSE_QUEUE_DEPTH = 16;
+  localparam int unsigned BURST_COUNT_WIDTH = $clog2(BURST_QUEUE_DEPTH + 1);
+  // a burst of three beats every three cycles against a 264-cycle response latency
+  localparam int unsigned RESPONSE_QUEUE_DEPTH = 128;
+  localparam int unsigned RESPONSE_POINTER_WIDTH = $clog2(RESPONSE_QUEUE_DEPTH);
   localparam int unsigned MAX_BURST_BEATS = 16;
   localparam int unsigned BEATS_WIDTH = 8;
+  localparam int unsigned BEAT_ADDRESS_WIDTH = ADDR_WIDTH - 5;
 
   typedef logic [BEATS_WIDTH-1:0] beats_t;
 
@@ -44,11 +48,11 @@ module mk_out_writer_axi
     logic   drop;
   } burst_entry_t;
 
+  // the burst address is kept apart in a ram, read only for the log of an error response
   typedef struct packed {
     slot_t slot;
-    logic last;
-    logic marker;
-    address_t address;
+    logic  last;
+    logic  marker;
   } response_entry_t;
 
   // bag queue
@@ -64,10 +68,11 @@ module mk_out_writer_axi
   beats_t beats_left;
   logic dropping;
   logic aw_pending;
-  logic aw_last;
+  logic aw_free;
   beats_t burst_beats;
   beats_t boundary_beats;
   logic decide;
+  logic bag_end;
   logic abort_now;
   logic burst_push;
   burst_entry_t burst_push_entry;
@@ -122,35 +127,34 @@ module mk_out_writer_axi
     end
   end
 
+  // A burst to issue is decided only while no address waits here, so that an address decided
+  // just before an abort is taken does not queue behind another and go out after the abort. The
+  // next bag loads as the last burst of a bag is decided.
   assign burst_room = !burst_full;
   assign response_room = !response_full;
-  assign decide = bag_loaded && !aw_pending && burst_room && response_room;
+  assign aw_free = !aw_pending;
   assign abort_now = dropping || jobs.aborted[current_slot];
-  assign bag_queue_pop = !bag_loaded && bag_queue_valid;
+  assign decide = bag_loaded && burst_room && response_room && (abort_now || aw_free);
+  assign bag_end = decide && burst_beats == beats_left;
+  assign bag_queue_pop = bag_queue_valid && (!bag_loaded || bag_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bag_loaded <= 1'b0;
-      aw_pending <= 1'b0;
       dropping   <= 1'b0;
-    end else begin
-      if (bag_queue_pop) begin
-        bag_loaded <= 1'b1;
-        dropping   <= 1'b0;
-      end else if (decide) begin
-        if (abort_now) begin
-          dropping <= 1'b1;
-        end else begin
-          aw_pending <= 1'b1;
-        end
-        if (burst_beats == beats_left) begin
-          bag_loaded <= 1'b0;
-        end
-      end
-      if (output_write.awvalid && output_write.awready) begin
-        aw_pending <= 1'b0;
-      end
+    end else if (bag_queue_pop) begin
+      bag_loaded <= 1'b1;
+      dropping   <= 1'b0;
+    end else if (decide) begin
+      if (abort_now) dropping <= 1'b1;
+      if (bag_end) bag_loaded <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) aw_pending <= 1'b0;
+    else if (decide && !abort_now) aw_pending <= 1'b1;
+    else if (output_write.awready) aw_pending <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -168,8 +172,7 @@ module mk_out_writer_axi
   always_ff @(posedge clk) begin
     if (decide && !abort_now) begin
       output_write.awaddr <= current_address;
-      output_write.awlen <= burst_beats - 1'b1;
-      aw_last <= burst_beats == beats_left;
+      output_write.awlen  <= burst_beats - 1'b1;
     end
   end
 
@@ -178,37 +181,11 @@ module mk_out_writer_axi
   assign output_write.awsize = 3'd5;
   assign output_write.awburst = AXI_BURST_INCR;
 
-  slot_t aw_slot;
-
-  always_ff @(posedge clk) begin
-    if (decide && !abort_now) begin
-      aw_slot <= current_slot;
-    end
-  end
-
-  // queue pushes: a dropped burst goes straight to the write side, an issued one on acceptance
-  always_comb begin
-    burst_push = 1'b0;
-    burst_push_entry = '0;
-    response_push = 1'b0;
-    response_push_entry = '0;
-    if (output_write.awvalid && output_write.awready) begin
-      burst_push = 1'b1;
-      burst_push_entry.beats = output_write.awlen + 1'b1;
-      burst_push_entry.drop = 1'b0;
-      response_push = 1'b1;
-      response_push_entry.slot = aw_slot;
-      response_push_entry.last = aw_last;
-      response_push_entry.address = output_write.awaddr;
-    end else if (decide && abort_now) begin
-      burst_push = 1'b1;
-      burst_push_entry.beats = burst_beats;
-      burst_push_entry.drop = 1'b1;
-      response_push = !dropping;
-      response_push_entry.slot = current_slot;
-      response_push_entry.marker = 1'b1;
-    end
-  end
+  // both queues take a burst when it is decided, in address order
+  assign burst_push = decide;
+  assign burst_push_entry = '{beats: burst_beats, drop: abort_now};
+  assign response_push = decide && !dropping;
+  assign response_push_entry = '{slot: current_slot, last: bag_end, marker: abort_now};
 
   mk_fifo #(
       .DEPTH(BURST_QUEUE_DEPTH),
@@ -225,14 +202,28 @@ module mk_out_writer_axi
   );
 
 
-  // write channel
+  // write channel, where the data of an issued burst follows its address
+  logic [BURST_COUNT_WIDTH-1:0] addressed;
+  logic burst_addressed;
+
+  assign burst_addressed = addressed != '0;
   assign burst_beat_last = beat_count == burst_head.beats - 1'b1;
-  assign output_write.wvalid = burst_valid && !burst_head.drop && beat_valid;
+  assign output_write.wvalid = burst_valid && !burst_head.drop && burst_addressed && beat_valid;
   assign output_write.wdata = beat_data;
   assign output_write.wstrb = beat_strobe;
   assign output_write.wlast = burst_beat_last;
-  assign beat_pop = burst_valid && beat_valid && (burst_head.drop || output_write.wready);
+  assign beat_pop = burst_valid && beat_valid &&
+      (burst_head.drop || burst_addressed && output_write.wready);
   assign burst_pop = beat_pop && burst_beat_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addressed <= '0;
+    end else begin
+      addressed <= addressed + BURST_COUNT_WIDTH'(output_write.awvalid && output_write.awready) -
+          BURST_COUNT_WIDTH'(burst_pop && !burst_head.drop);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,6 +234,35 @@ module mk_out_writer_axi
   end
 
   // response channel, in issue order on one id
+  logic [RESPONSE_POINTER_WIDTH-1:0] response_write;
+  logic [RESPONSE_POINTER_WIDTH-1:0] response_read;
+  logic [BEAT_ADDRESS_WIDTH-1:0] error_beat_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_write <= '0;
+      response_read  <= '0;
+    end else begin
+      if (response_push) response_write <= response_write + 1'b1;
+      if (response_pop) response_read <= response_read + 1'b1;
+    end
+  end
+
+  mk_ram_1r1w #(
+      .DEPTH(RESPONSE_QUEUE_DEPTH),
+      .WIDTH(BEAT_ADDRESS_WIDTH),
+      .MASK_WIDTH(1)
+  ) response_addresses (
+      .clk(clk),
+      .read_enable(response_error),
+      .read_address(response_read),
+      .read_data(error_beat_address),
+      .write_enable(response_push),
+      .write_address(response_write),
+      .write_data(current_address[ADDR_WIDTH-1:5]),
+      .write_mask(1'b1)
+  );
+
   mk_fifo #(
       .DEPTH(RESPONSE_QUEUE_DEPTH),
       .WIDTH($bits(response_entry_t))
@@ -282,23 +302,30 @@ module mk_out_writer_axi
     end
   end
 
+  // the log entry follows the address read by a cycle
+  logic log_pending;
+  seq_t log_seq;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      log.valid <= 1'b0;
+      log_pending <= 1'b0;
+      log.valid   <= 1'b0;
     end else begin
-      log.valid <= response_error;
+      log_pending <= response_error;
+      log.valid   <= log_pending;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (response_error) begin
+    if (response_error) log_seq <= jobs.job[response_head.slot].seq;
+    if (log_pending) begin
       log.entry.code <= LOG_WRITE;
       log.entry.source <= SOURCE_WRITER;
-      log.entry.seq <= jobs.job[response_head.slot].seq;
-      log.entry.detail <= 64'(response_head.address);
+      log.entry.seq <= log_seq;
+      log.entry.detail <= 64'({error_beat_address, 5'b00000});
     end
   end
 
-  assign outstanding = response_valid || aw_pending;
+  assign outstanding = response_valid || aw_pending || log_pending;
 
 endmodule

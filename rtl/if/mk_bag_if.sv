@@ -24,6 +24,12 @@ interface mk_bag_if;
       input queued_rows
   );
 
+  // empty bags need no rows and go from the streamer to the output writer on their own instance,
+  // which leaves the records and queued_rows unused
+  modport empty_source(output header_valid, input header_ready, output header);
+
+  modport empty_sink(input header_valid, output header_ready, input header);
+
   modport port(
       input header_valid,
       output header_ready,

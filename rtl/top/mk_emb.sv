@@ -116,6 +116,7 @@ module mk_emb
   mk_cache_if cache1 ();
   mk_bag_if bags0 ();
   mk_bag_if bags1 ();
+  mk_bag_if empty_bags ();
   mk_drain_if drain0 ();
   mk_drain_if drain1 ();
   mk_axi_read_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_read0 ();
@@ -265,6 +266,7 @@ module mk_emb
       .array_read(array_read),
       .port0(bags0),
       .port1(bags1),
+      .empty_bags(empty_bags),
       .events(events_streamer),
       .log(log_streamer),
       .outstanding(streamer_outstanding),
@@ -336,6 +338,7 @@ module mk_emb
       .rst_n(rst_n),
       .drain0(drain0),
       .drain1(drain1),
+      .empty_bags(empty_bags),
       .jobs(jobs),
       .output_write(output_write),
       .events(events_writer),
@@ -359,7 +362,7 @@ module mk_emb
       || cache_control.invalidate;
   assign unit_wake[UNIT_PORT1] = bags1.header_valid || bags1.record_valid != '0
       || cache_control.invalidate;
-  assign unit_wake[UNIT_WRITER] = drain0.bag_valid || drain1.bag_valid;
+  assign unit_wake[UNIT_WRITER] = drain0.bag_valid || drain1.bag_valid || empty_bags.header_valid;
   assign unit_wake[UNIT_CACHE] = cache0.lookup_valid || cache1.lookup_valid || cache0.fill_valid
       || cache1.fill_valid || cache_control.invalidate;
 

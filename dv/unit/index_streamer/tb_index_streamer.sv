@@ -45,7 +45,8 @@ module tb_index_streamer;
     bit aborted;
     int stream_done_count;
     int headers;
-    int last_bag_on_port[2];
+    // ports 0 and 1, and 2 for the empty bags sent to the output writer
+    int last_bag_on_port[3];
     int bag_port[];
     bit bag_sent[];
     int bag_records[];
@@ -75,7 +76,7 @@ module tb_index_streamer;
       error_record = -1;
       error_array = -1;
       abort_delay = -1;
-      last_bag_on_port = '{-1, -1};
+      last_bag_on_port = '{-1, -1, -1};
       first_record_cycle = -1;
     endfunction
 
@@ -121,6 +122,7 @@ module tb_index_streamer;
   mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) array_read ();
   mk_bag_if port0 ();
   mk_bag_if port1 ();
+  mk_bag_if empty_bags ();
   mk_job_event_if events ();
   mk_log_if log ();
 
@@ -131,6 +133,7 @@ module tb_index_streamer;
       .array_read(array_read),
       .port0(port0),
       .port1(port1),
+      .empty_bags(empty_bags),
       .events(events),
       .log(log),
       .outstanding(outstanding),
@@ -167,7 +170,7 @@ module tb_index_streamer;
   int seen_flagged;
   int seen_empty;
   int seen_ties;
-  int seen_port[2];
+  int seen_port[3];
   logic [255:0] memory[longint unsigned];
   bit error_beats[longint unsigned];
   read_t reads[4][$];
@@ -664,6 +667,31 @@ module tb_index_streamer;
   assign port0.queued_rows = queued_rows[0];
   assign port1.queued_rows = queued_rows[1];
 
+  // empty bags towards the output writer
+  logic empty_ready;
+  logic empty_held_valid;
+  logic empty_held_ready;
+  bag_header_t empty_held;
+
+  assign empty_bags.header_ready = empty_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      empty_ready <= 1'b0;
+      empty_held_valid <= 1'b0;
+    end else begin
+      if (empty_held_valid && !empty_held_ready &&
+          (!empty_bags.header_valid || empty_bags.header != empty_held)) begin
+        $fatal(1, "empty bag header changed before it was accepted");
+      end
+      if (empty_bags.header_valid && empty_ready) take_header(2, empty_bags.header);
+      empty_ready <= $urandom_range(0, 99) < header_ready_percent;
+      empty_held_valid <= empty_bags.header_valid;
+      empty_held_ready <= empty_ready;
+      empty_held <= empty_bags.header;
+    end
+  end
+
   task automatic take_header(int port, bag_header_t value);
     job_c job;
     longint unsigned count;
@@ -680,6 +708,10 @@ module tb_index_streamer;
       $fatal(1, "job %0d bag %0d sent at or past its offset error", job.number, bag);
     end
     count = job.bag_count(bag);
+    if ((count == 0) != (port == 2)) begin
+      $fatal(1, "job %0d bag %0d of %0d indices sent to %s", job.number, bag, count,
+             port == 2 ? "the writer" : "a port");
+    end
     if (64'(value.count) != count) begin
       $fatal(1, "job %0d bag %0d count %0d expected %0d", job.number, bag, value.count, count);
     end
@@ -1125,8 +1157,8 @@ module tb_index_streamer;
     repeat (length) begin
       @(posedge clk);
       if (array_read.arvalid || array_read.rready || port0.header_valid || port1.header_valid ||
-          port0.record_valid != 2'b00 || port1.record_valid != 2'b00 || jobs.start_ready ||
-          events.stream_done != '0 || log.valid) begin
+          empty_bags.header_valid || port0.record_valid != 2'b00 || port1.record_valid != 2'b00 ||
+          jobs.start_ready || events.stream_done != '0 || log.valid) begin
         $fatal(1, "streamer active in reset");
       end
     end
@@ -1191,8 +1223,8 @@ module tb_index_streamer;
     phase_reset();
     phase_throughput();
 
-    $display("bags on ports %0d and %0d (%0d empty, %0d on tied queued rows)", seen_port[0],
-             seen_port[1], seen_empty, seen_ties);
+    $display("bags on ports %0d and %0d, %0d empty to the writer (%0d on tied queued rows)",
+             seen_port[0], seen_port[1], seen_empty, seen_ties);
     $display("%0d record pairs, %0d flagged records, %0d terminate records", seen_pairs,
              seen_flagged, seen_terminate);
     $display("PASS");

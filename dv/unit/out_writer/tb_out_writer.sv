@@ -5,6 +5,8 @@ module tb_out_writer;
   localparam int BAGS_PER_SLOT = 24;
   localparam longint SLOT_REGION = 64'h10_0000;
   localparam longint ERROR_ADDRESS = 64'h20_0000 + 64'h4000;
+  localparam longint RATE_REGION = 64'h80_0000;
+  localparam int RATE_BAGS = 400;
 
   logic clk;
   logic rst_n;
@@ -13,6 +15,7 @@ module tb_out_writer;
 
   mk_drain_if drain0 ();
   mk_drain_if drain1 ();
+  mk_bag_if empty_bags ();
   mk_job_if jobs ();
   mk_job_event_if events ();
   mk_log_if log ();
@@ -25,6 +28,7 @@ module tb_out_writer;
       .rst_n(rst_n),
       .drain0(drain0),
       .drain1(drain1),
+      .empty_bags(empty_bags),
       .jobs(jobs),
       .output_write(axi),
       .events(events),
@@ -48,7 +52,8 @@ module tb_out_writer;
     logic [31:0] values[];
   } bag_t;
 
-  bag_t bags[2][$];
+  // bags of port 0, port 1 and the empty bags from the streamer
+  bag_t bags[3][$];
   byte expected[longint];
   bit written[longint];
   int written_bags[JOB_SLOTS];
@@ -152,7 +157,7 @@ module tb_out_writer;
               expected[bag.address+1],
               expected[bag.address]
           );
-        bags[(slot+number)%2].push_back(bag);
+        bags[bag.empty?2 : (slot+number)%2].push_back(bag);
       end
     end
   endtask
@@ -197,6 +202,13 @@ module tb_out_writer;
       end
       for (int word = 0; word < words; word++) begin
         for (int lane = 0; lane < 64; lane++) data[lane] = bag.values[64*word+lane];
+        // words now and then late, so the writer waits for them at a bag start and mid-bag
+        if ($urandom_range(0, 3) == 0) begin
+          repeat ($urandom_range(1, 12)) begin
+            @(posedge clk);
+            #1;
+          end
+        end
         if (port == 0) begin
           drain0.word = data;
           drain0.word_last = word == words - 1;
@@ -220,14 +232,81 @@ module tb_out_writer;
     end
   endtask
 
+  task automatic drive_empty();
+    bag_t bag;
+    while (bags[2].size() != 0) begin
+      bag = bags[2].pop_front();
+      repeat ($urandom_range(
+          0, 3
+      )) begin
+        @(posedge clk);
+        #1;
+      end
+      empty_bags.header.slot = slot_t'(bag.slot);
+      empty_bags.header.number = 32'(bag.number);
+      empty_bags.header.count = '0;
+      empty_bags.header.output_address = address_t'(bag.address);
+      empty_bags.header_valid = 1'b1;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!empty_fire);
+      empty_bags.header_valid = 1'b0;
+    end
+  endtask
+
   // handshakes as sampled at the clock edge
   logic [1:0] bag_fire;
   logic [1:0] word_fire;
+  logic empty_fire;
 
   always @(posedge clk) begin
-    bag_fire  <= {drain1.bag_valid && drain1.bag_ready, drain0.bag_valid && drain0.bag_ready};
-    word_fire <= {drain1.word_valid && drain1.word_ready, drain0.word_valid && drain0.word_ready};
+    bag_fire   <= {drain1.bag_valid && drain1.bag_ready, drain0.bag_valid && drain0.bag_ready};
+    word_fire  <= {drain1.word_valid && drain1.word_ready, drain0.word_valid && drain0.word_ready};
+    empty_fire <= empty_bags.header_valid && empty_bags.header_ready;
   end
+
+  // back-to-back empty bags with the write channels always ready, one beat a cycle expected
+  bit full_speed;
+  int rate_first_take;
+  int rate_last_beat;
+  int rate_beats;
+
+  task automatic measure_rate();
+    longint address;
+    int dim;
+    jobs.job[0].table_desc.dim = 64;
+    jobs.job[0].output_format = OUTPUT_FP16;
+    dim = 64;
+    full_speed = 1'b1;
+    rate_first_take = 0;
+    rate_beats = 0;
+    address = RATE_REGION;
+    @(posedge clk);
+    #1;
+    for (int number = 0; number < RATE_BAGS; number++) begin
+      for (int k = 0; k < 2 * dim; k++) expected[address+k] = 8'h00;
+      rate_beats += int'((address % 32 + 2 * dim + 31) / 32);
+      empty_bags.header.slot = '0;
+      empty_bags.header.number = 32'(number);
+      empty_bags.header.count = '0;
+      empty_bags.header.output_address = address_t'(address);
+      empty_bags.header_valid = 1'b1;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!empty_fire);
+      if (number == 0) rate_first_take = cycle;
+      address += longint'(2 * dim + 4 * (number % 3));
+    end
+    empty_bags.header_valid = 1'b0;
+    wait (!busy);
+    $display("%0d empty bags, %0d beats in %0d cycles", RATE_BAGS, rate_beats,
+             rate_last_beat - rate_first_take);
+    if (rate_last_beat - rate_first_take > rate_beats + 40)
+      $fatal(1, "%0d beats took %0d cycles", rate_beats, rate_last_beat - rate_first_take);
+    full_speed = 1'b0;
+  endtask
 
   // write subordinate with random stalls, checking every strobed byte
   typedef struct {
@@ -243,8 +322,8 @@ module tb_out_writer;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      axi.awready <= $urandom_range(0, 3) != 0;
-      axi.wready  <= $urandom_range(0, 3) != 0;
+      axi.awready <= full_speed || $urandom_range(0, 3) != 0;
+      axi.wready  <= full_speed || $urandom_range(0, 3) != 0;
       if (axi.awvalid && axi.awready) begin
         burst_t burst;
         burst.address = longint'(axi.awaddr);
@@ -263,6 +342,7 @@ module tb_out_writer;
         response_address.push_back(burst.address);
       end
       if (axi.wvalid && axi.wready) begin
+        rate_last_beat <= cycle;
         if (aw_queue.size() == 0) $fatal(1, "write data before its address");
         if ($test$plusargs("trace"))
           $display(
@@ -298,7 +378,9 @@ module tb_out_writer;
         void'(b_queue.pop_front());
         void'(response_address.pop_front());
         axi.bvalid <= 1'b0;
-      end else if (!axi.bvalid && b_queue.size() != 0 && $urandom_range(0, 2) == 0) begin
+      end else if (!axi.bvalid && b_queue.size() != 0 && (full_speed || $urandom_range(
+              0, 2
+          ) == 0)) begin
         b_address = response_address[0];
         axi.bvalid <= 1'b1;
         axi.bid <= axi_id_t'(b_queue[0].id);
@@ -331,6 +413,8 @@ module tb_out_writer;
     drain0.word_valid = 1'b0;
     drain1.bag_valid = 1'b0;
     drain1.word_valid = 1'b0;
+    empty_bags.header_valid = 1'b0;
+    full_speed = 1'b0;
     jobs.active = '1;
     jobs.aborted = '0;
     jobs.start_valid = 1'b0;
@@ -342,6 +426,7 @@ module tb_out_writer;
     fork
       drive_port(0);
       drive_port(1);
+      drive_empty();
       begin
         repeat (2000) @(posedge clk);
         jobs.aborted[3] <= 1'b1;
@@ -370,6 +455,13 @@ module tb_out_writer;
     end
     $display("bags written %0d %0d %0d %0d, discarded %0d", written_bags[0], written_bags[1],
              written_bags[2], written_bags[3], discarded_bags[3]);
+    measure_rate();
+    if (written_bags[0] != BAGS_PER_SLOT + RATE_BAGS)
+      $fatal(1, "%0d bags written in slot 0", written_bags[0]);
+    foreach (expected[address]) begin
+      if (!written.exists(address) && address >= RATE_REGION)
+        $fatal(1, "byte %h never written", address);
+    end
     $display("PASS");
     $finish;
   end
@@ -384,7 +476,7 @@ module tb_out_writer;
       $display(
           "flush %0d loaded %0d words_left %0d elements_left %0d word_valid %0d port %0d slice %0d fmt %0d",
           dut.flush_pending, dut.word_loaded, dut.words_left, dut.elements_left, dut.word_valid,
-          dut.bag_port, dut.slice, dut.bag_format);
+          dut.bag_source, dut.slice, dut.bag_format);
       $display(
           "axi burst_valid %0d beats %0d drop %0d count %0d aw_pending %0d responses pending %0d loaded %0d beats_left %0d fifo %0d",
           dut.axi_side.burst_valid, dut.axi_side.burst_head.beats, dut.axi_side.burst_head.drop,
