@@ -111,7 +111,9 @@ cycles of latency are covered at two indices a cycle. It forms bags from
 consecutive offsets, checks two indices a cycle against the table's row count
 and sends each bag whole to the port with fewer queued rows. A bag header
 carries the slot, bag number, index count and output address, computed by
-adding the stride once per bag. Empty bags are sent too.
+adding the stride once per bag. An empty bag needs no row, so its header goes
+to the output writer on a bag interface of its own and never waits in a port
+behind bags that wait on memory.
 
 Gather port
 -----------
@@ -177,8 +179,10 @@ lookup queue and is looked up one beat a cycle in allocation order. A lookup is
 raised only while fewer than eight are unanswered, so the eight-entry result
 queue always has room. Results come back in order. A hit's line is written into
 the beat buffer at its slot. Runs of consecutive missed beats of one row are
-pushed to the tracker as reads when a hit ends them or the row's last result
-arrives, and a missed beat that reserved a way keeps the way and line in a
+pushed to the tracker as reads when a hit ends them, when they reach 16 beats
+or when the row's last result arrives, so that with one result a cycle and
+``arready`` high a missed beat's read issues within about 18 cycles of its
+result. A missed beat that reserved a way keeps the way and line in a
 512-entry reservation table indexed by beat slot. Rows that are not looked up
 go to the tracker directly.
 
@@ -263,11 +267,20 @@ way is enabled or still draining.
 Output writer
 -------------
 
-The writer takes closed bags from both ports, divides for mean with a pipelined
-digit-recurrence divider, rounds to the output format, packs 32-byte beats with
-byte strobes and writes them in bursts that never cross 4 KB. It counts write
-responses per bag and reports a bag once all its writes are acknowledged. An
-empty bag is written as zeros without an accumulator read.
+The writer takes closed bags from both ports and empty bags from the streamer,
+round-robin, into a one-bag stage. The staged bag becomes current in the cycle
+in which the current bag issues its last chunk, and its first word is taken
+then, so chunks issue one a cycle across bags. It divides for mean with a
+pipelined digit-recurrence divider, rounds to the output format, packs 32-byte
+beats with byte strobes and writes them in bursts that never cross 4 KB. The
+token that writes the spill of an unaligned vector is issued only when the
+vector spills. The address side decides one burst at a time, waiting only
+while an address is not yet accepted, and keeps up to 128 bursts awaiting
+their responses. Each burst's address is held in a 128 x 43-bit RAM, read only
+to log an error response. The writer counts write responses per bag and
+reports a bag once all its writes are acknowledged. An empty bag is written as
+zeros without an accumulator read, and one of an aborted job is dropped at the
+address side and counted as discarded.
 
 Power
 -----
@@ -446,6 +459,10 @@ Memories
      - shared
      - index 256 x 266 bits, weight 128 x 265 bits, bag counts 128 x 209 bits
      - 1R1W each
+   * - Response addresses
+     - output writer
+     - 128 x 43 bits
+     - 1R1W
    * - Table descriptors
      - register block
      - 1,024 entries

@@ -117,8 +117,10 @@ Row managers
 
 Each row manager reads table rows for one gather port. A row is read as the
 64-byte beats that hold it (``arsize`` = 6, ``araddr`` 64-byte aligned, at most
-65 beats a row), split into bursts at 4 KB boundaries. Bytes of those beats
-outside the row are ignored. Up to 256 bursts can be outstanding on each
+65 beats a row), split into bursts at 4 KB boundaries. When the cache serves
+the row's table, the row's missed beats are read in bursts of at most 16
+consecutive beats, split also where a beat hits. Bytes of those beats outside
+the row are ignored. Up to 256 bursts can be outstanding on each
 manager, on 16 IDs with at most 16 outstanding bursts per ID. The subordinate
 may return bursts of different IDs in any order and may interleave their beats.
 Beats of one ID must return in request order, as AXI4 requires. ``rready`` is
@@ -166,8 +168,9 @@ arrays and writes output vectors and completion records.
      - 1
      - Up to 16 beats of 32 bytes, ``wstrb`` covering exactly the output bytes.
 
-Reads on one ID return in order. Output writes of different bags may be issued
-and completed in any order. Every byte of an output vector is written exactly
+Reads on one ID return in order. Up to 128 output bursts can be awaiting their
+write responses. Output writes of different bags may be issued and completed
+in any order. Every byte of an output vector is written exactly
 once, and no byte outside the output vectors is written.
 
 Q-Channel

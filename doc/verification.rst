@@ -218,13 +218,19 @@ The specification states the dequantization term as 2^-24 x |*v*|. The check
 uses 2^-24 x |*w* x *v*|, which is the same for unit weights and is the bound
 that holds for any weight. A result that overflows to infinity is accepted when
 the exact value plus the bound reaches the largest finite value of the output
-format. NaN and infinite terms must give NaN or the matching infinity.
+format. Where a running FP32 sum comes within the bound of the largest FP32
+value, an infinity, or NaN against an infinite term, is accepted even when the
+exact result is finite, because the sum can overflow in the middle of a bag.
+NaN and infinite terms must give NaN or the matching infinity. With ``--rtl
+FILE`` the same check is applied to the bags that ``pooling_float64`` dumps
+from an RTL run.
 
 Tests
 -----
 
-Each line of ``dv/tb/tests.txt`` is a test name and its arguments
-(``+test=NAME +seed=N`` and optionally a latency profile).
+Each line of ``dv/tb/tests.txt`` and of the other ``dv/tb/tests_*.txt`` lists
+is a test name and its arguments (``+test=NAME +seed=N`` and optionally a
+latency profile).
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +502,97 @@ Each line of ``dv/tb/tests.txt`` is a test name and its arguments
        dimension 64, cache on. Fails below 40% of rows served by the cache or
        by coalescing.
      -
+   * - ``perf_empty_bags``, ``perf_empty_bags_fast``
+     - 4,000 empty bags of dimension 64 with FP16 output, at 200 to 264 and at
+       0 to 4 cycles of latency. Counted from the cycle before the doorbell
+       write to the write response of the completion record, the job must take
+       at most 1.25 times its output write beats plus 600 cycles.
+     - CR5
+   * - ``perf_empty_bags_mixed``
+     - 1,500 empty bags shuffled among 699 bags of 1 to 7 rows (2,900 rows of
+       an FP16 dimension 128 table) at 200 to 264 cycles. At most 1.25 times
+       the larger of the row beats per port and the output write beats, plus
+       600 cycles.
+     - CR5
+   * - ``long_miss_rows``
+     - 384 distinct FP32 dimension 1,024 rows of 65 beats with the cache on and
+       every lookup missing, ``arready`` always high. Every row burst must be
+       at most 16 beats and the bursts of one row at most 24 cycles apart.
+     - CR6
+   * - ``perf_fp16_d128_cache``
+     - The throughput case with the cache on and a Zipf (s = 1.05) trace over
+       a one-million-row table. Counts the beats each reorder buffer releases
+       to unpack (read, hit or follower) from the port's first row request to
+       its last released beat, through a testbench probe. Fails below 85% on
+       either port.
+     -
+   * - ``clock_gating_off``, ``clock_gating_idle``
+     - Eight mixed jobs with ``CLOCK_GATING`` clear, every unit enable bit of
+       ``POWER_STATUS`` set in every read, then set again. With it set, the
+       unit enable bits read 0 within 24 cycles (16 of hold and 8 of
+       testbench margin) of the last work and rise for the next job.
+     - CR8
+   * - ``window_overwrite``
+     - Row 0 answers late, so 256 single-beat rows fill a port's reorder
+       buffer. The 257th row waits in allocation and a repeat of the leader in
+       the oldest window slot waits in the select stage. When the 257th row
+       allocates it overwrites that slot, so the repeat loses its match and is
+       read again (``COUNT_COALESCED`` 0). The same repeat next to a held
+       leader coalesces.
+     - CR7
+   * - ``repeat_pending_fill``
+     - A row repeated in one bag while its first fill is pending, with 70 rows
+       between the repeats so that it has left the window. Read four times,
+       then hits.
+     -
+   * - ``abort_256_inflight``
+     - An abort written when both ports show 256 row reads outstanding at the
+       pins (single-beat rows held 6,000 cycles). No row read of the job may
+       follow the abort.
+     -
+   * - ``specials_directed``, ``specials_directed_long``
+     - NaN, both infinities and subnormals in each of weights, scales, biases
+       and rows, in every pooling mode and output format.
+     -
+   * - ``follower_failed_leader``, ``follower_failed_leader_long``
+     - Seven uses of a row whose read gets an error response, with the cache
+       off and on, under both error rules. The row is read twice and seven
+       rows coalesce, each applying its own job's rule.
+     -
+   * - ``hit_fill_one_bank``, ``fill_starvation``
+     - Hits of both ports on one way and bank against misses that fill that
+       way and bank, so that a fill meets a hit read and waits behind the
+       guard. Results exact, no hang, and the last line fills and hits.
+     - CR7
+   * - ``way_off_fill_pending`` and its ``long`` run
+     - A way turned off while reads of lines reserved in it are outstanding.
+       ``WAY_CHANGE_BUSY`` stays high in every read until they return.
+     -
+   * - ``qchannel_apb_meet`` and its ``long`` run
+     - ``qreqn`` falling at a sweep of offsets around an APB access, and
+       back-to-back reads that keep ``psel`` high, which must be denied.
+     -
+   * - ``table_rewrite``
+     - A table descriptor rewritten while posted jobs name it. Any mix of old
+       and new words is accepted for a job not yet fetched, and only the old
+       words once the job's rows are at the pins.
+     -
+   * - ``completion_write_error`` and its ``long`` run
+     - An error response on a completion record write: the queue halts and no
+       record write starts after the error.
+     -
+   * - ``reset_completion_write`` and its ``long`` run
+     - Eight resets of the block, each while a completion record write is in
+       flight, followed by an access in the first cycle after reset.
+     -
+   * - ``overlapping_outputs`` and its ``long`` run
+     - Two jobs whose output vectors overlap. Each shared byte must end as the
+       byte of one of the two jobs.
+     -
+   * - ``pooling_float64``
+     - 900 bags of an RTL run dumped and checked against float64 with the
+       bound above by ``check_pooling.py --rtl``.
+     -
 
 The data-cycle fraction of a port is the number of cycles with ``rvalid`` and
 ``rready`` high divided by the cycles from its first AR handshake to its last
@@ -559,6 +656,39 @@ Cover points
    * - Every counter above zero before a Q-Channel stop
      - ``counter_clear_qchannel``
 
+Coverage
+--------
+
+``make test`` builds the top-level harness and every unit testbench with
+Verilator line, branch, state-machine and user coverage (``--coverage-user``),
+and each run writes its own data file to ``build/ci/coverage``. Toggle
+coverage is collected in the testbenches of the control units and the library
+only (clock gate, control manager, index streamer, job engine, output writer,
+RAM wrappers, register block, hot-row cache and synchronizer), because on the
+harness it would almost triple the generated model. The cover points are
+``cover property`` statements and covergroups in bound modules under
+``dv/coverage``, so the RTL bodies hold none.
+
+Once every run has ended, the entry named ``coverage`` merges the data files
+and runs ``dv/coverage/check.py``, which reports the line and branch coverage
+per unit and fails when a data file is missing or cannot be parsed, when the
+design's lines or branches (bound checkers, probes and testbenches excluded)
+are below 90%, when a line or branch inside a case statement of a control
+state machine (job engine and its descriptor check, index streamer, output
+writer, control manager, register block, power controller and the cache's way
+change) is missed, when a cover point is missed, or when an exclusion matches
+nothing. ``make coverage`` runs the same and also writes annotated sources.
+``dv/coverage/exclusions.txt`` lists each excluded line with its reason:
+default arms of state machines, a case the APB protocol forbids, a counter that
+saturates only after 2^32 flagged rows, functions that Verilator evaluates at
+elaboration, and case items that return from inside a function, which
+Verilator 5.052 does not count.
+
+Verilator places coverage points on procedural code only, so about 2,800 lines
+of the design carry a point. Its state-machine coverage finds no state machine
+behind a synchronous reset, so state machines are checked through their case
+statements instead.
+
 Power
 -----
 
@@ -616,15 +746,12 @@ idle-power figure comes from ``make power``, which is outside CI.
 Not covered yet
 ---------------
 
-* Output vectors of different jobs that overlap, whose write order is free.
-* A table descriptor rewritten while a posted job names it.
-* A completion record write error, and a reset of the block during a
-  completion write.
-* A quiescence request that meets an APB access in the same cycle.
-* The RTL outputs are compared bit for bit with the model, but the float64
-  bound is applied to the model only, not to a dump of an RTL run.
-* Two hits on one way in one cycle (``cache_two_port_way``) and a hit in the
-  bank pipeline when its way is turned off (``m4_way_off_hit``) are made likely
-  but cannot be seen at the ports.
+* Two hits on one way in one cycle (``cache_two_port_way``), a hit and a fill
+  on one way and bank in one cycle (``hit_fill_one_bank``), the fill-starvation
+  guard holding lookups (``fill_starvation``) and a hit in the bank pipeline
+  when its way is turned off (``m4_way_off_hit``) are made likely by these
+  tests and counted by cover points, but cannot be seen at the ports. ``rready``
+  also drops for a cycle while hit data uses the beat-buffer write port, so a
+  held ``rready`` does not show that a fill waited.
 * A fill held in the fill queue across an invalidate, the original form of M1,
   cannot be forced from the ports. ``m1_fill_cancel`` holds the read instead.
