@@ -16,6 +16,7 @@ rtl/port/mk_port_chk.sv
 rtl/port/mk_reduce_chk.sv
 rtl/port/mk_rob_chk.sv
 rtl/port/mk_rob_tracker_chk.sv
+rtl/port/mk_rob_lookup_chk.sv
 rtl/port/mk_row_addr_chk.sv
 rtl/port/mk_unpack_chk.sv
 rtl/cache/mk_row_cache_chk.sv

@@ -11,7 +11,14 @@ module formal_rob (
     input logic rlast,
     input logic beat_ready,
     input logic [mk_pkg::JOB_SLOTS-1:0] aborted,
-    input logic [mk_pkg::JOB_SLOTS-1:0] range_rule
+    input logic [mk_pkg::JOB_SLOTS-1:0] range_rule,
+    input logic cache_enable,
+    input logic lookup_ready,
+    input logic result_hit,
+    input logic result_reserved,
+    input mk_pkg::cache_way_t result_way,
+    input logic [mk_pkg::ROW_DATA_WIDTH-1:0] result_data,
+    input logic fill_ready
 );
 
   import mk_pkg::*;
@@ -20,6 +27,7 @@ module formal_rob (
   localparam int unsigned BEAT_SLOTS = 16;
   localparam int unsigned IDS = 2;
   localparam int unsigned READS_PER_ID = 2;
+  localparam int unsigned CACHE_LATENCY = 4;
 
   mk_row_if row ();
   mk_axi_read_if axi ();
@@ -45,22 +53,43 @@ module formal_rob (
   assign jobs.start_valid = 1'b0;
   assign jobs.start_slot = '0;
 
-  // no cache lookups, so the tag bookkeeping is proved for rows read from memory
-  assign cache.lookup_ready = 1'b0;
-  assign cache.result_valid = 1'b0;
-  assign cache.result_hit = 1'b0;
-  assign cache.result_reserved = 1'b0;
-  assign cache.result_way = '0;
-  assign cache.result_context = '0;
-  assign cache.result_data = '0;
-  assign cache.fill_ready = 1'b1;
-
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_job
     always_comb begin
       jobs.job[slot] = '0;
       jobs.job[slot].range_rule = range_rule_e'(range_rule[slot]);
     end
   end
+
+  // cache answering every lookup exactly four cycles after it is taken, in lookup order
+  typedef logic [4:0] row_pointer_t;
+
+  logic [CACHE_LATENCY-1:0] cache_stage_valid;
+  cache_context_t cache_stage_context[CACHE_LATENCY];
+  row_pointer_t cache_stage_row[CACHE_LATENCY];
+  row_pointer_t lookup_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cache_stage_valid <= '0;
+    else
+      cache_stage_valid <= {
+        cache_stage_valid[CACHE_LATENCY-2:0], cache.lookup_valid && cache.lookup_ready
+      };
+    cache_stage_context[0] <= cache.lookup_context;
+    cache_stage_row[0] <= lookup_row;
+    for (int stage = 1; stage < CACHE_LATENCY; stage++) begin
+      cache_stage_context[stage] <= cache_stage_context[stage-1];
+      cache_stage_row[stage] <= cache_stage_row[stage-1];
+    end
+  end
+
+  assign cache.lookup_ready = lookup_ready;
+  assign cache.result_valid = cache_stage_valid[CACHE_LATENCY-1];
+  assign cache.result_context = cache_stage_context[CACHE_LATENCY-1];
+  assign cache.result_hit = result_hit;
+  assign cache.result_reserved = result_reserved;
+  assign cache.result_way = result_way;
+  assign cache.result_data = result_data;
+  assign cache.fill_ready = fill_ready;
 
   mk_rob #(
       .ENTRIES(ENTRIES),
@@ -78,7 +107,7 @@ module formal_rob (
       .log(log),
       .counters(counters),
       .cache(cache),
-      .cache_enable(1'b0),
+      .cache_enable(cache_enable),
       .busy(busy)
   );
 
@@ -92,8 +121,10 @@ module formal_rob (
   end
 
   // row requests held until accepted, no larger than the beat buffer
+  // The window may withdraw or change a match while the row waits, so the leader is free.
   logic row_waiting;
-  mk_pkg::row_request_t held_request;
+  row_request_t held_request;
+  row_request_t offered_request;
 
   always_ff @(posedge clk) begin
     row_waiting  <= rst_n && row.valid && !row.ready;
@@ -101,10 +132,16 @@ module formal_rob (
   end
 
   always_comb begin
-    if (!initial_cycle && rst_n && row_waiting) assume (row.valid && row.request == held_request);
+    offered_request = row.request;
+    offered_request.leader_valid = held_request.leader_valid;
+    offered_request.leader = held_request.leader;
+  end
+
+  always_comb begin
+    if (!initial_cycle && rst_n && row_waiting)
+      assume (row.valid && offered_request == held_request);
     assume (row.request.zero || row.request.marker ||
         (row.request.bytes != '0 && 32'(row.request.address[5:0]) + 32'(row.request.bytes) <= 64 * BEAT_SLOTS));
-    assume (!row.request.leader_valid);
   end
 
   // legal read responses: an issued burst per id, returned in order, rlast on its last beat
@@ -156,6 +193,7 @@ module formal_rob (
   typedef logic [2:0] entry_t;
   typedef logic [3:0] pointer_t;
   typedef logic [3:0] beat_slot_t;
+  typedef logic [6:0] beats_t;
 
   pointer_t alloc_pointer;
   pointer_t release_pointer;
@@ -179,197 +217,415 @@ module formal_rob (
   assign beat_alloc = u_rob.beat_alloc;
   assign beats_free = u_rob.beats_free;
 
+  // end of each region counted from the oldest region, so that the regions never wrap
+  logic [4:0] chain_end[ENTRIES];
+  logic [4:0] freed_beats;
+
+  assign freed_beats = u_rob.free_enable ? 5'(u_rob.free_beats) : '0;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) chain_end[e] <= chain_end[e] - freed_beats;
+    if (u_rob.accept) begin
+      chain_end[u_rob.alloc_entry] <= 5'(BEAT_SLOTS) - beats_free + 5'(u_rob.own_beats) - freed_beats;
+    end
+  end
+
   // entry positions and expected shadow states
   logic [2:0] entry_state_expected[ENTRIES];
-  logic [3:0] region_base[ENTRIES];
+  beat_slot_t region_base[ENTRIES];
   logic live[ENTRIES];
   logic youngest[ENTRIES];
+  logic [2:0] position[ENTRIES];
+  beats_t own_beats[ENTRIES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      logic [2:0] offset;
-      logic [3:0] position;
-      offset = 3'(e) - free_pointer[2:0];
-      position = 4'(offset);
-      live[e] = position < allocated_count;
-      youngest[e] = position + 4'd1 == allocated_count;
+      position[e] = 3'(e) - free_pointer[2:0];
+      live[e] = 4'(position[e]) < allocated_count;
+      youngest[e] = 4'(position[e]) + 4'd1 == allocated_count;
       region_base[e] = u_rob.u_mk_rob_chk.slot_base[e];
-      if (position < consumed_count) entry_state_expected[e] = 3'(ENTRY_CONSUMED);
-      else if (position < released_count) entry_state_expected[e] = 3'(ENTRY_RELEASED);
-      else if (position < allocated_count) entry_state_expected[e] = 3'(ENTRY_ALLOCATED);
+      own_beats[e] = u_rob.is_follower[e] ? '0 : u_rob.entry_beats[e];
+      if (4'(position[e]) < consumed_count) entry_state_expected[e] = 3'(ENTRY_CONSUMED);
+      else if (4'(position[e]) < released_count) entry_state_expected[e] = 3'(ENTRY_RELEASED);
+      else if (4'(position[e]) < allocated_count) entry_state_expected[e] = 3'(ENTRY_ALLOCATED);
       else entry_state_expected[e] = 3'(ENTRY_FREE);
     end
   end
 
-  // reads held by the tracker for each entry
+  // lookups in flight, oldest first, each with the row queue position it was issued from
+  typedef struct packed {
+    logic valid;
+    row_pointer_t row;
+    entry_t entry;
+    beat_slot_t slot;
+    beats_t index;
+  } lookup_item_t;
+
+  localparam int unsigned PLACES = 8 + CACHE_LATENCY + 1;
+
+  row_pointer_t result_row[8];
+  lookup_item_t places[PLACES];
+  logic [3:0] results_waiting;
+  logic [3:0] places_valid;
+  logic [2:0] result_offset[8];
+
+  always_ff @(posedge clk) begin
+    if (u_rob.u_lookup.issue_load) lookup_row <= u_rob.u_lookup.row_issue;
+    if (cache.result_valid)
+      result_row[u_rob.u_lookup.result_write[2:0]] <= cache_stage_row[CACHE_LATENCY-1];
+  end
+
+  assign results_waiting = u_rob.u_lookup.result_write - u_rob.u_lookup.result_read;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      logic [2:0] offset;
+      offset = 3'(k) - u_rob.u_lookup.result_read[2:0];
+      result_offset[k] = offset;
+      places[k].valid = 4'(offset) < results_waiting;
+      places[k].row = result_row[k];
+      {places[k].entry, places[k].slot, places[k].index} = 14'(u_rob.u_lookup.results[k].owner);
+    end
+    for (int stage = 0; stage < CACHE_LATENCY; stage++) begin
+      places[8+stage].valid = cache_stage_valid[CACHE_LATENCY-1-stage];
+      places[8+stage].row = cache_stage_row[CACHE_LATENCY-1-stage];
+      {places[8+stage].entry, places[8+stage].slot, places[8+stage].index} =
+          14'(cache_stage_context[CACHE_LATENCY-1-stage]);
+    end
+    places[PLACES-1].valid = u_rob.u_lookup.lookup_valid;
+    places[PLACES-1].row = lookup_row;
+    {places[PLACES-1].entry, places[PLACES-1].slot, places[PLACES-1].index} =
+        14'(u_rob.u_lookup.lookup_context);
+    places_valid = results_waiting + 4'(u_rob.u_lookup.lookup_valid);
+    for (int stage = 0; stage < CACHE_LATENCY; stage++) begin
+      places_valid = places_valid + 4'(cache_stage_valid[stage]);
+    end
+  end
+
+  // row queue of the lookup side
+  row_pointer_t row_write;
+  row_pointer_t row_issue;
+  row_pointer_t row_result;
+  row_pointer_t rows_waiting;
+  row_pointer_t rows_unissued;
+  logic row_live[16];
+  logic row_unissued[16];
+  beats_t popped;
+  beats_t resolved;
+
+  assign row_write = u_rob.u_lookup.row_write;
+  assign row_issue = u_rob.u_lookup.row_issue;
+  assign row_result = u_rob.u_lookup.row_result;
+  assign rows_waiting = row_write - row_result;
+  assign rows_unissued = row_write - row_issue;
+  assign popped = u_rob.u_lookup.u_mk_rob_lookup_chk.popped;
+  assign resolved = u_rob.u_lookup.u_mk_rob_lookup_chk.resolved;
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) begin
+      logic [3:0] from_result;
+      logic [3:0] from_issue;
+      from_result = 4'(p) - row_result[3:0];
+      from_issue = 4'(p) - row_issue[3:0];
+      row_live[p] = 5'(from_result) < rows_waiting;
+      row_unissued[p] = 5'(from_issue) < rows_unissued;
+    end
+  end
+
+  function automatic logic [11:0] successor(row_pointer_t row_position, beats_t index);
+    if (index + 7'd1 == u_rob.u_lookup.rows[row_position[3:0]].beats)
+      return {row_position + 5'd1, 7'd0};
+    return {row_position, index + 7'd1};
+  endfunction
+
+  // lookups follow each other beat by beat from the oldest result to the issue position
+  logic lookup_bad;
+
+  always_comb begin
+    row_pointer_t next_row;
+    beats_t next_index;
+    lookup_bad = rows_waiting > 5'd16 || row_write - row_issue > rows_waiting ||
+        32'(u_rob.u_lookup.in_flight) > 8 || results_waiting > 4'd8 ||
+        u_rob.u_lookup.in_flight != places_valid;
+    if (rows_waiting == '0 && (popped != '0 || u_rob.u_lookup.run_open)) lookup_bad = 1'b1;
+    if (rows_waiting != '0 && popped >= u_rob.u_lookup.rows[row_result[3:0]].beats)
+      lookup_bad = 1'b1;
+    if (row_issue == row_write ? u_rob.u_lookup.issue_index != '0 :
+        u_rob.u_lookup.issue_index >= u_rob.u_lookup.rows[row_issue[3:0]].beats) begin
+      lookup_bad = 1'b1;
+    end
+    if (u_rob.u_lookup.run_open ? u_rob.u_lookup.run_start >= popped || resolved != u_rob.u_lookup.run_start :
+        resolved != popped) begin
+      lookup_bad = 1'b1;
+    end
+
+    for (int p = 0; p < 16; p++) begin
+      if (row_live[p] && (u_rob.u_lookup.rows[p].beats == '0 || u_rob.u_lookup.rows[p].beats > 7'(BEAT_SLOTS))) begin
+        lookup_bad = 1'b1;
+      end
+    end
+
+    // in-flight lookups and results, each at its row and beat
+    for (int place = 0; place < PLACES; place++) begin
+      logic [3:0] row_index;
+      row_index = places[place].row[3:0];
+      if (places[place].valid &&
+          (!row_live[row_index] || places[place].entry != u_rob.u_lookup.rows[row_index].entry ||
+           places[place].slot != u_rob.u_lookup.rows[row_index].slot + 4'(places[place].index) ||
+           places[place].index >= u_rob.u_lookup.rows[row_index].beats)) begin
+        lookup_bad = 1'b1;
+      end
+    end
+
+    // results follow each other slot by slot from the oldest, which is the next beat to pop
+    for (int k = 0; k < 8; k++) begin
+      logic [2:0] next_slot;
+      next_slot = 3'(k) + 3'd1;
+      if (places[k].valid && 4'(result_offset[k]) + 4'd1 < results_waiting &&
+          {places[next_slot].row, places[next_slot].index} != successor(
+              places[k].row, places[k].index
+          )) begin
+        lookup_bad = 1'b1;
+      end
+    end
+    if (results_waiting != '0 &&
+        {places[u_rob.u_lookup.result_read[2:0]].row, places[u_rob.u_lookup.result_read[2:0]].index} !=
+        {row_result, popped}) begin
+      lookup_bad = 1'b1;
+    end
+
+    // then the cache stages and the lookup register, up to the issue position
+    if (results_waiting != '0) begin
+      logic [2:0] newest;
+      newest = u_rob.u_lookup.result_write[2:0] - 3'd1;
+      {next_row, next_index} = successor(places[newest].row, places[newest].index);
+    end else begin
+      next_row   = row_result;
+      next_index = popped;
+    end
+    for (int place = 8; place < PLACES; place++) begin
+      if (places[place].valid) begin
+        if (places[place].row != next_row || places[place].index != next_index) lookup_bad = 1'b1;
+        {next_row, next_index} = successor(places[place].row, places[place].index);
+      end
+    end
+    if (next_row != row_issue || next_index != u_rob.u_lookup.issue_index) lookup_bad = 1'b1;
+  end
+
+  // live rows of the lookup queue: distinct entries, each a whole region still being read
+  logic rows_bad;
+
+  always_comb begin
+    rows_bad = 1'b0;
+    for (int p = 0; p < 16; p++) begin
+      entry_t entry;
+      entry = u_rob.u_lookup.rows[p].entry;
+      if (row_live[p] &&
+          (!live[entry] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) || u_rob.is_follower[entry] ||
+           u_rob.u_lookup.rows[p].slot != region_base[entry] ||
+           u_rob.u_lookup.rows[p].beats != u_rob.entry_beats[entry])) begin
+        rows_bad = 1'b1;
+      end
+      for (int q = p + 1; q < 16; q++) begin
+        if (row_live[p] && row_live[q] && u_rob.u_lookup.rows[q].entry == entry) rows_bad = 1'b1;
+      end
+    end
+  end
+
+  // the checker's unanswered lookups are the cache stages, oldest first
+  logic unanswered_bad;
+
+  always_comb begin
+    logic [3:0] count;
+    count = '0;
+    unanswered_bad = 1'b0;
+    for (int stage = CACHE_LATENCY - 1; stage >= 0; stage--) begin
+      if (cache_stage_valid[stage]) begin
+        logic [2:0] index;
+        index = u_rob.u_lookup.u_mk_rob_lookup_chk.pending_read[2:0] + count[2:0];
+        if (u_rob.u_lookup.u_mk_rob_lookup_chk.pending_context[index] != cache_stage_context[stage]) begin
+          unanswered_bad = 1'b1;
+        end
+        count = count + 4'd1;
+      end
+    end
+    if (u_rob.u_lookup.u_mk_rob_lookup_chk.pending_count != count) unanswered_bad = 1'b1;
+  end
+
+  // reads held by the tracker
   logic [3:0] queue_valid;
-  entry_t queue_entry[4];
-  logic [7:0] queue_beats[4];
-  logic [IDS*READS_PER_ID-1:0] burst_valid;
-  entry_t burst_entry[IDS*READS_PER_ID];
-  logic [7:0] burst_beats[IDS*READS_PER_ID];
-  logic burst_part[IDS*READS_PER_ID];
-  logic [3:0] fifo_offset[IDS*READS_PER_ID];
-  logic [6:0] fifo_length[IDS*READS_PER_ID];
-  logic [6:0] head_first_length;
-  logic [7:0] tracker_beats[ENTRIES];
   logic tracker_bad;
+  logic [IDS*READS_PER_ID-1:0] burst_valid;
 
   always_comb begin
     tracker_bad = 1'b0;
-
-    // rows waiting for their bursts
     for (int position = 0; position < 4; position++) begin
       logic [1:0] index;
+      entry_t entry;
+      beat_slot_t offset;
       logic [6:0] room;
       logic split;
-      logic [6:0] first_length;
       index = u_rob.u_tracker.queue_read + 2'(position);
+      entry = u_rob.u_tracker.queue[index].entry;
+      offset = u_rob.u_tracker.queue[index].slot - region_base[entry];
       room = 7'd64 - 7'(u_rob.u_tracker.queue[index].beat_address[5:0]);
       split = u_rob.u_tracker.queue[index].beats > room;
-      first_length = split ? room : u_rob.u_tracker.queue[index].beats;
       queue_valid[position] = 3'(position) < u_rob.u_tracker.queue_count;
-      queue_entry[position] = u_rob.u_tracker.queue[index].entry;
-      if (position == 0) head_first_length = first_length;
-      if (position == 0 && u_rob.u_tracker.part) begin
-        queue_beats[position] = 8'(u_rob.u_tracker.queue[index].beats - first_length);
-        if (queue_valid[position] && !split) tracker_bad = 1'b1;
-      end else begin
-        queue_beats[position] = 8'(u_rob.u_tracker.queue[index].beats);
-      end
-      for (int beat = 0; beat < BEAT_SLOTS; beat++) begin
-        logic [3:0] slot;
-        slot = u_rob.u_tracker.queue[index].slot + 4'(beat);
-        if (queue_valid[position] && 7'(beat) < u_rob.u_tracker.queue[index].beats &&
-            !(position == 0 && u_rob.u_tracker.part && 7'(beat) < first_length) &&
-            u_rob.u_mk_rob_chk.slot_written[slot]) begin
-          tracker_bad = 1'b1;
-        end
-      end
       if (queue_valid[position] &&
-          (u_rob.u_tracker.queue[index].slot != region_base[queue_entry[position]] ||
-           u_rob.u_tracker.queue[index].beats != u_rob.entry_beats[queue_entry[position]] ||
+          (!live[entry] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) || u_rob.is_follower[entry] ||
            u_rob.u_tracker.queue[index].beats == '0 ||
-           entry_state_expected[queue_entry[position]] != 3'(ENTRY_ALLOCATED))) begin
+           7'(offset) + u_rob.u_tracker.queue[index].beats > u_rob.entry_beats[entry] ||
+           (position == 0 && u_rob.u_tracker.part && !split))) begin
         tracker_bad = 1'b1;
       end
     end
-
-    // bursts in the id fifos, the head one partly received
     for (int id = 0; id < IDS; id++) begin
       for (int position = 0; position < READS_PER_ID; position++) begin
         logic index;
+        entry_t entry;
+        beat_slot_t offset;
         logic [6:0] length;
         logic [6:0] received;
-        logic [3:0] offset;
-        logic part;
-        entry_t entry;
         index = u_rob.u_tracker.fifo_read[id] + 1'(position);
         entry = u_rob.u_tracker.burst_table[{1'(id), index}].entry;
-        part = u_rob.u_tracker.burst_table[{1'(id), index}].slot != region_base[entry];
+        offset = u_rob.u_tracker.burst_table[{1'(id), index}].slot - region_base[entry];
         length = 7'(u_rob.u_tracker.burst_table[{1'(id), index}].last) + 7'd1;
         received = position == 0 ? 7'(u_rob.u_tracker.received[id]) : '0;
-        offset = u_rob.u_tracker.burst_table[{1'(id), index}].slot - region_base[entry];
         burst_valid[id*READS_PER_ID+position] = 2'(position) < u_rob.u_tracker.outstanding[id];
-        burst_entry[id*READS_PER_ID+position] = entry;
-        burst_beats[id*READS_PER_ID+position] = 8'(length - received);
-        burst_part[id*READS_PER_ID+position] = part;
-        fifo_offset[id*READS_PER_ID+position] = offset;
-        fifo_length[id*READS_PER_ID+position] = length;
-        for (int beat = 0; beat < BEAT_SLOTS; beat++) begin
-          logic [3:0] slot;
-          slot = u_rob.u_tracker.burst_table[{1'(id), index}].slot + 4'(beat);
-          if (burst_valid[id*READS_PER_ID+position] && 7'(beat) >= received &&
-              7'(beat) < length && u_rob.u_mk_rob_chk.slot_written[slot]) begin
-            tracker_bad = 1'b1;
-          end
-        end
         if (burst_valid[id*READS_PER_ID+position] &&
-            (received >= length || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) ||
-             7'(offset) + length > u_rob.entry_beats[entry] || (!part && offset != '0) ||
-             (part && 7'(offset) + length != u_rob.entry_beats[entry]))) begin
+            (!live[entry] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) || u_rob.is_follower[entry] ||
+             received >= length || 7'(offset) + length > u_rob.entry_beats[entry])) begin
           tracker_bad = 1'b1;
         end
       end
     end
   end
 
-  logic sharing_bad;
+  // every unwritten owned beat slot is pending in exactly one place
+  logic [5:0] lookup_pending[BEAT_SLOTS];
+  logic [5:0] read_pending[BEAT_SLOTS];
+  logic pending_bad;
 
   always_comb begin
-    sharing_bad = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      logic [2:0] rows;
-      logic [2:0] first_parts;
-      logic [2:0] second_parts;
-      logic [6:0] first_length;
-      logic [3:0] second_offset;
-      logic head_split;
-      rows = '0;
-      first_parts = '0;
-      second_parts = '0;
-      first_length = '0;
-      second_offset = '0;
-      head_split = queue_valid[0] && queue_entry[0] == 3'(e) && u_rob.u_tracker.part;
-      for (int position = 0; position < 4; position++) begin
-        if (queue_valid[position] && queue_entry[position] == 3'(e)) rows = rows + 3'd1;
+    pending_bad = 1'b0;
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      lookup_pending[s] = '0;
+      read_pending[s]   = '0;
+
+      // rows not yet fully looked up
+      for (int p = 0; p < 16; p++) begin
+        beats_t first;
+        beat_slot_t offset;
+        first  = 5'(p) == {1'b0, row_issue[3:0]} ? u_rob.u_lookup.issue_index : '0;
+        offset = 4'(s) - (u_rob.u_lookup.rows[p].slot + 4'(first));
+        if (row_unissued[p] && 7'(offset) < u_rob.u_lookup.rows[p].beats - first) begin
+          lookup_pending[s] = lookup_pending[s] + 6'd1;
+        end
       end
-      for (int burst = 0; burst < IDS * READS_PER_ID; burst++) begin
-        if (burst_valid[burst] && burst_entry[burst] == 3'(e)) begin
-          if (burst_part[burst]) begin
-            second_parts  = second_parts + 3'd1;
-            second_offset = fifo_offset[burst];
-          end else begin
-            first_parts  = first_parts + 3'd1;
-            first_length = fifo_length[burst];
+      for (int place = 0; place < PLACES; place++) begin
+        if (places[place].valid && places[place].slot == 4'(s))
+          lookup_pending[s] = lookup_pending[s] + 6'd1;
+      end
+
+      // missed beats of the open run
+      begin
+        beat_slot_t offset;
+        offset = 4'(s) - (u_rob.u_lookup.rows[row_result[3:0]].slot + 4'(u_rob.u_lookup.run_start));
+        if (u_rob.u_lookup.run_open && 7'(offset) < popped - u_rob.u_lookup.run_start) begin
+          read_pending[s] = read_pending[s] + 6'd1;
+        end
+      end
+
+      // runs waiting for their bursts
+      for (int position = 0; position < 4; position++) begin
+        logic [1:0] index;
+        logic [6:0] room;
+        logic split;
+        beats_t first;
+        beat_slot_t offset;
+        index = u_rob.u_tracker.queue_read + 2'(position);
+        room = 7'd64 - 7'(u_rob.u_tracker.queue[index].beat_address[5:0]);
+        split = u_rob.u_tracker.queue[index].beats > room;
+        first = position == 0 && u_rob.u_tracker.part ? (split ? room : u_rob.u_tracker.queue[index].beats) : '0;
+        offset = 4'(s) - (u_rob.u_tracker.queue[index].slot + 4'(first));
+        if (queue_valid[position] && 7'(offset) < u_rob.u_tracker.queue[index].beats - first) begin
+          read_pending[s] = read_pending[s] + 6'd1;
+        end
+      end
+
+      // bursts in the id fifos, the head one partly received
+      for (int id = 0; id < IDS; id++) begin
+        for (int position = 0; position < READS_PER_ID; position++) begin
+          logic index;
+          logic [6:0] length;
+          logic [6:0] received;
+          beat_slot_t offset;
+          index = u_rob.u_tracker.fifo_read[id] + 1'(position);
+          length = 7'(u_rob.u_tracker.burst_table[{1'(id), index}].last) + 7'd1;
+          received = position == 0 ? 7'(u_rob.u_tracker.received[id]) : '0;
+          offset = 4'(s) - (u_rob.u_tracker.burst_table[{1'(id), index}].slot + 4'(received));
+          if (burst_valid[id*READS_PER_ID+position] && 7'(offset) < length - received) begin
+            read_pending[s] = read_pending[s] + 6'd1;
           end
         end
       end
-      if (rows > 3'd1 || first_parts > 3'd1 || second_parts > 3'd1 ||
-          (rows != '0 && !head_split && (first_parts != '0 || second_parts != '0)) ||
-          (head_split && second_parts != '0) ||
-          (head_split && first_parts != '0 && first_length != head_first_length) ||
-          (first_parts != '0 && second_parts != '0 && 7'(second_offset) != first_length)) begin
-        sharing_bad = 1'b1;
+
+      if (u_rob.u_mk_rob_chk.slot_owned[s] && !u_rob.u_mk_rob_chk.slot_written[s] ?
+          lookup_pending[s] + read_pending[s] != 6'd1 : lookup_pending[s] + read_pending[s] != '0) begin
+        pending_bad = 1'b1;
       end
     end
   end
+
+  // reservations and fills
+  logic reserve_bad;
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      tracker_beats[e] = '0;
-      for (int position = 0; position < 4; position++) begin
-        if (queue_valid[position] && queue_entry[position] == 3'(e)) begin
-          tracker_beats[e] = tracker_beats[e] + queue_beats[position];
-        end
+    reserve_bad = u_rob.u_tracker.fill_pending != u_rob.u_tracker.u_mk_rob_tracker_chk.fill_expected ||
+        u_rob.u_tracker.fill_count > 3'd4 ||
+        u_rob.u_tracker.fill_write - u_rob.u_tracker.fill_read != u_rob.u_tracker.fill_count[1:0] ||
+        u_rob.u_tracker.fill_count + 3'(u_rob.u_tracker.fill_pending) > 3'd4;
+    if (u_rob.u_tracker.fill_pending) begin
+      beat_slot_t slot;
+      slot = u_rob.u_tracker.u_mk_rob_tracker_chk.fill_slot;
+      if (!u_rob.u_mk_rob_chk.slot_owned[slot] || !u_rob.u_mk_rob_chk.slot_written[slot] ||
+          u_rob.u_tracker.reserve_read_data !=
+          {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[slot],
+           u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[slot]}) begin
+        reserve_bad = 1'b1;
       end
-      for (int burst = 0; burst < IDS * READS_PER_ID; burst++) begin
-        if (burst_valid[burst] && burst_entry[burst] == 3'(e)) begin
-          tracker_beats[e] = tracker_beats[e] + burst_beats[burst];
-        end
+    end
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      if (u_rob.u_tracker.reserved[s] != u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s])
+        reserve_bad = 1'b1;
+      if (u_rob.u_tracker.reserved[s] &&
+          (!u_rob.u_mk_rob_chk.slot_owned[s] || u_rob.u_mk_rob_chk.slot_written[s] || lookup_pending[s] != '0 ||
+           u_rob.u_tracker.u_reservations.memory[s] !=
+           {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[s],
+            u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[s]})) begin
+        reserve_bad = 1'b1;
       end
     end
   end
 
-  // entries, orders and slot ownership against the pointers
+  // entries, followers, orders and slot ownership against the pointers
   logic entries_bad;
   logic states_bad;
   logic counts_bad;
   logic chain_bad;
-  logic head_bad;
+  logic follower_bad;
   logic bounds_bad;
   logic orders_bad;
   logic slots_bad;
   logic written_bad;
   logic pipeline_bad;
   logic ids_bad;
+  logic queue_bad;
   logic [1:0] lasts;
 
   always_comb begin
     states_bad = 1'b0;
     counts_bad = 1'b0;
-    chain_bad = 1'b0;
-    head_bad = 1'b0;
     bounds_bad = 1'b0;
     entries_bad = allocated_count > 4'(ENTRIES) ||
         release_pointer - free_pointer > allocated_count ||
@@ -378,45 +634,74 @@ module formal_rob (
     for (int e = 0; e < ENTRIES; e++) begin
       if (3'(u_rob.u_mk_rob_chk.entry_state[e]) != entry_state_expected[e]) states_bad = 1'b1;
       if (entry_state_expected[e] == 3'(ENTRY_ALLOCATED)) begin
-        if (8'(u_rob.u_mk_rob_chk.remaining[e]) != tracker_beats[e] ||
-            u_rob.remaining[e] != u_rob.u_mk_rob_chk.remaining[e] ||
-            u_rob.u_mk_rob_chk.remaining[e] > u_rob.entry_beats[e]) begin
+        if (u_rob.remaining[e] != u_rob.u_mk_rob_chk.remaining[e] ||
+            u_rob.u_mk_rob_chk.remaining[e] > own_beats[e]) begin
           counts_bad = 1'b1;
         end
       end else begin
-        if (tracker_beats[e] != '0 || u_rob.remaining[e] != '0) begin
-          counts_bad = 1'b1;
-        end
+        if (u_rob.remaining[e] != '0) counts_bad = 1'b1;
         if (entry_state_expected[e] != 3'(ENTRY_FREE) && u_rob.u_mk_rob_chk.remaining[e] != '0) begin
           counts_bad = 1'b1;
         end
       end
-      if (live[e] && u_rob.entry_beats[e] > 7'(BEAT_SLOTS)) bounds_bad = 1'b1;
+      if (live[e] && (u_rob.entry_beats[e] > 7'(BEAT_SLOTS) ||
+          u_rob.reads[e] != (!u_rob.is_follower[e] && u_rob.entry_beats[e] != '0))) begin
+        bounds_bad = 1'b1;
+      end
     end
     if (mid_row && u_rob.release_index >= u_rob.entry_beats[release_pointer[2:0]])
       entries_bad = 1'b1;
     if (beats_free > 5'(BEAT_SLOTS)) bounds_bad = 1'b1;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (live[e] && (u_rob.entry_base[e] != region_base[e] || u_rob.is_follower[e] ||
-          u_rob.has_follower[e])) begin
-        head_bad = 1'b1;
-      end
-      if (live[e] && u_rob.u_mk_rob_chk.follows[e]) head_bad = 1'b1;
-    end
 
-    // live regions follow each other from the free space up to beat_alloc
-    if (allocated_count == '0 && beats_free[3:0] != '0) chain_bad = 1'b1;
+    // own regions follow each other from the free space up to beat_alloc, followers own none
+    chain_bad = allocated_count == '0 && beats_free != 5'(BEAT_SLOTS);
     for (int e = 0; e < ENTRIES; e++) begin
       entry_t next;
-      logic [3:0] region_end;
       next = entry_t'(e) + 3'd1;
-      region_end = region_base[e] + u_rob.entry_beats[e][3:0];
-      if (live[e] && entry_t'(e) == free_pointer[2:0] &&
-          region_base[e] != beat_alloc + beats_free[3:0]) begin
+      if (live[e] && (chain_end[e] > 5'(BEAT_SLOTS) - beats_free || 7'(chain_end[e]) < own_beats[e]))
+        chain_bad = 1'b1;
+      if (live[e] && position[e] == '0 && 7'(chain_end[e]) != own_beats[e]) chain_bad = 1'b1;
+      if (live[e] && youngest[e] && chain_end[e] != 5'(BEAT_SLOTS) - beats_free) chain_bad = 1'b1;
+      if (live[e] && !youngest[e] && 7'(chain_end[next]) != 7'(chain_end[e]) + own_beats[next])
+        chain_bad = 1'b1;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      beat_slot_t base;
+      base = beat_alloc + beats_free[3:0] + chain_end[e][3:0] - own_beats[e][3:0];
+      if (live[e] && !u_rob.is_follower[e] && (region_base[e] != base || u_rob.entry_base[e] != base)) begin
         chain_bad = 1'b1;
       end
-      if (live[e] && youngest[e] && region_end != beat_alloc) chain_bad = 1'b1;
-      if (live[e] && !youngest[e] && region_base[next] != region_end) chain_bad = 1'b1;
+    end
+
+    // a follower shares its leader's region until it is consumed, and the leader knows its
+    // youngest follower
+    follower_bad = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_t leader;
+      entry_t last_follower;
+      leader = u_rob.leader_of[e];
+      last_follower = u_rob.youngest[e];
+      if (live[e] && (u_rob.is_follower[e] != u_rob.u_mk_rob_chk.follows[e])) follower_bad = 1'b1;
+      if (live[e] && u_rob.is_follower[e]) begin
+        if (u_rob.u_mk_rob_chk.leader_of[e] != leader) begin
+          follower_bad = 1'b1;
+        end
+        if (entry_state_expected[e] != 3'(ENTRY_CONSUMED) && (!live[leader] || position[leader] >= position[e])) begin
+          follower_bad = 1'b1;
+        end
+        if (live[leader] && position[leader] < position[e] &&
+            (u_rob.is_follower[leader] || !u_rob.has_follower[leader] || !u_rob.reads[leader] ||
+             position[u_rob.youngest[leader]] < position[e] ||
+             u_rob.entry_base[e] != u_rob.entry_base[leader] ||
+             u_rob.entry_beats[e] != u_rob.entry_beats[leader] || region_base[e] != region_base[leader])) begin
+          follower_bad = 1'b1;
+        end
+      end
+      if (live[e] && u_rob.has_follower[e] &&
+          (!live[last_follower] || position[last_follower] <= position[e] ||
+           !u_rob.is_follower[last_follower] || u_rob.leader_of[last_follower] != 3'(e))) begin
+        follower_bad = 1'b1;
+      end
     end
 
     orders_bad = u_rob.u_mk_rob_chk.alloc_order_write != alloc_pointer ||
@@ -443,24 +728,24 @@ module formal_rob (
           unwritten = unwritten + 5'd1;
         end
       end
-      if (live[e] && 8'(unwritten) != 8'(u_rob.u_mk_rob_chk.remaining[e])) written_bad = 1'b1;
+      if (live[e] && 7'(unwritten) != u_rob.u_mk_rob_chk.remaining[e]) written_bad = 1'b1;
     end
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      logic [3:0] owner_offset;
-      logic [3:0] free_offset;
+      beat_slot_t owner_offset;
+      beat_slot_t free_offset;
       entry_t owner;
       owner = u_rob.u_mk_rob_chk.slot_owner[s];
       owner_offset = 4'(s) - region_base[owner];
       free_offset = 4'(s) - beat_alloc;
       if (u_rob.u_mk_rob_chk.slot_owned[s] != (5'(free_offset) >= beats_free)) slots_bad = 1'b1;
       if (u_rob.u_mk_rob_chk.slot_owned[s] &&
-          (!live[owner] || 7'(owner_offset) >= u_rob.entry_beats[owner])) begin
+          (!live[owner] || u_rob.is_follower[owner] || 7'(owner_offset) >= u_rob.entry_beats[owner])) begin
         slots_bad = 1'b1;
       end
       for (int e = 0; e < ENTRIES; e++) begin
-        logic [3:0] region_offset;
+        beat_slot_t region_offset;
         region_offset = 4'(s) - region_base[e];
-        if (live[e] && 7'(region_offset) < u_rob.entry_beats[e] &&
+        if (live[e] && !u_rob.is_follower[e] && 7'(region_offset) < u_rob.entry_beats[e] &&
             (!u_rob.u_mk_rob_chk.slot_owned[s] || owner != 3'(e))) begin
           slots_bad = 1'b1;
         end
@@ -502,26 +787,14 @@ module formal_rob (
       end
     end
     if (u_rob.u_tracker.part && !u_rob.u_tracker.split) ids_bad = 1'b1;
-
-    // with no cache answer, the lookup side stays idle and nothing is reserved
-    if (u_rob.u_lookup.row_write != u_rob.u_lookup.row_result ||
-        u_rob.u_lookup.row_issue != u_rob.u_lookup.row_result ||
-        u_rob.u_lookup.result_write != u_rob.u_lookup.result_read ||
-        u_rob.u_lookup.in_flight != '0 || u_rob.u_lookup.lookup_valid || u_rob.u_lookup.run_open ||
-        u_rob.u_tracker.reserved != '0 || u_rob.u_tracker.fill_pending ||
-        u_rob.u_tracker.fill_count != '0 || u_rob.u_tracker.u_mk_rob_tracker_chk.fill_expected) begin
-      ids_bad = 1'b1;
-    end
-    for (int s = 0; s < BEAT_SLOTS; s++) begin
-      if (u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s]) ids_bad = 1'b1;
-    end
+    queue_bad = 1'b0;
     for (int position = 0; position < 4; position++) begin
       logic [1:0] index;
       index = u_rob.u_tracker.queue_read + 2'(position);
       if (3'(position) < u_rob.u_tracker.queue_count &&
           (u_rob.u_tracker.queue[index].beats == '0 ||
            u_rob.u_tracker.queue[index].beats > 7'(BEAT_SLOTS))) begin
-        ids_bad = 1'b1;
+        queue_bad = 1'b1;
       end
     end
     for (int id = 0; id < IDS; id++) begin
@@ -612,6 +885,79 @@ module formal_rob (
           u_rob.u_tracker.beat_burst.slot != region_base[u_rob.u_tracker.beat_burst.entry]);
       both_ids_busy : cover (u_rob.u_tracker.outstanding == {IDS{2'(READS_PER_ID)}});
       row_consumed : cover (u_rob.output_pop && u_rob.beat.last && consume_pointer == 4'd2);
+      follower_consumed :
+      cover (u_rob.output_pop && u_rob.beat.last && u_rob.u_mk_rob_chk.follows[u_rob.u_mk_rob_chk.consumed_entry]);
+      leader_freed_after_follower :
+      cover (u_rob.free_enable && u_rob.has_follower[u_rob.free_entry]);
+      hit_after_miss_run :
+      cover (u_rob.hit_valid && u_rob.hit_ready && u_rob.run_valid && u_rob.run_ready);
+      fill_taken : cover (cache.fill_valid && cache.fill_ready);
+      reservation_made : cover (u_rob.reserve_valid);
+      row_all_hit : cover (u_rob.row_hit && u_rob.u_lookup.row.beats == 7'd2);
+    end
+  end
+
+  // Invariants of the cycle before, assumed by group. A group proved with its own invariants of
+  // the cycle before, and only the lower groups of the same cycle, is sound by induction on time.
+  logic [ 8:0] lookup_held;
+  logic [ 8:0] order_held;
+  logic [ 5:0] ids_held;
+  logic [ 2:0] regions_held;
+  logic [17:0] rest_held;
+  logic [ 8:0] lookup_before;
+  logic [ 8:0] order_before;
+  logic [ 5:0] ids_before;
+  logic [ 2:0] regions_before;
+  logic [17:0] rest_before;
+
+  assign lookup_held = ~{
+    lookup_bad, unanswered_bad,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.result_unexpected,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.result_out_of_sequence,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.run_misplaced,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.hit_after_unpushed_miss,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.row_left_unresolved,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.reservation_misplaced,
+    u_rob.u_lookup.u_mk_rob_lookup_chk.flight_mismatch
+  };
+  assign order_held = ~{
+    entries_bad, states_bad, orders_bad, pipeline_bad,
+    u_rob.u_mk_rob_chk.allocated_twice, u_rob.u_mk_rob_chk.released_twice,
+    u_rob.u_mk_rob_chk.released_out_of_order, u_rob.u_mk_rob_chk.consumed_unreleased,
+    u_rob.u_mk_rob_chk.freed_unconsumed
+  };
+  assign ids_held = ~{
+    ids_bad, queue_bad,
+    u_rob.u_tracker.u_mk_rob_tracker_chk.count_mismatch, u_rob.u_tracker.u_mk_rob_tracker_chk.count_over,
+    u_rob.u_tracker.u_mk_rob_tracker_chk.pointer_mismatch,
+    u_rob.u_tracker.u_mk_rob_tracker_chk.beat_without_burst
+  };
+  assign regions_held = ~{chain_bad, follower_bad, bounds_bad};
+  assign rest_held = ~{
+    counts_bad, slots_bad, written_bad, tracker_bad, rows_bad, pending_bad, reserve_bad,
+    u_rob.u_mk_rob_chk.double_allocation, u_rob.u_mk_rob_chk.write_unowned,
+    u_rob.u_mk_rob_chk.write_complete, u_rob.u_mk_rob_chk.released_incomplete,
+    u_rob.u_mk_rob_chk.read_unowned, u_rob.u_mk_rob_chk.write_repeated,
+    u_rob.u_mk_rob_chk.read_unwritten,
+    u_rob.u_tracker.u_mk_rob_tracker_chk.reserved_twice, u_rob.u_tracker.u_mk_rob_tracker_chk.fill_unreserved,
+    u_rob.u_tracker.u_mk_rob_tracker_chk.fill_missing, u_rob.u_tracker.u_mk_rob_tracker_chk.fill_mismatch
+  };
+
+  always_ff @(posedge clk) begin
+    lookup_before <= rst_n ? lookup_held : '1;
+    order_before <= rst_n ? order_held : '1;
+    ids_before <= rst_n ? ids_held : '1;
+    regions_before <= rst_n ? regions_held : '1;
+    rest_before <= rst_n ? rest_held : '1;
+  end
+
+  always_comb begin
+    if (!initial_cycle) begin
+      lookup_held_before : assume (&lookup_before);
+      order_held_before : assume (&order_before);
+      ids_held_before : assume (&ids_before);
+      regions_held_before : assume (&regions_before);
+      rest_held_before : assume (&rest_before);
     end
   end
 
@@ -621,15 +967,20 @@ module formal_rob (
       states_consistent : assert (!states_bad);
       counts_consistent : assert (!counts_bad);
       regions_chained : assert (!chain_bad);
-      head_consistent : assert (!head_bad);
+      followers_consistent : assert (!follower_bad);
       beats_bounded : assert (!bounds_bad);
       orders_consistent : assert (!orders_bad);
       slots_consistent : assert (!slots_bad);
       written_consistent : assert (!written_bad);
       pipeline_consistent : assert (!pipeline_bad);
       tracker_consistent : assert (!tracker_bad);
-      bursts_unshared : assert (!sharing_bad);
+      lookups_consistent : assert (!lookup_bad);
+      rows_consistent : assert (!rows_bad);
+      unanswered_consistent : assert (!unanswered_bad);
+      beats_pending_once : assert (!pending_bad);
+      reservations_consistent : assert (!reserve_bad);
       ids_consistent : assert (!ids_bad);
+      queue_bounded : assert (!queue_bad);
     end
   end
 

@@ -185,6 +185,8 @@ module mk_rob_chk #(
   logic follower_late;
   logic leader_freed_early;
   logic release_mismatch;
+  logic freed_with_beats_pending;
+  logic follower_misread;
 
   always_comb begin
     double_allocation = 1'b0;
@@ -215,6 +217,18 @@ module mk_rob_chk #(
       (entry_state[leader] != ENTRY_ALLOCATED || follows[leader] ||
       release_valid && release_entry == leader);
   assign release_mismatch = release_valid != (issue && row_start) || release_entry != head;
+  assign follower_misread = issue && !head_single && follows[head] &&
+      (head_source != leader_of[head] || slot_owner[buffer_read_slot] != leader_of[head]);
+
+  // an entry leaves with every beat it owns written, so no read of an aborted row is left behind
+  always_comb begin
+    freed_with_beats_pending = free_enable && remaining[free_entry] != '0;
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      if (free_enable && slot_owned[s] && slot_owner[s] == free_entry && !slot_written[s]) begin
+        freed_with_beats_pending = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     leader_freed_early = 1'b0;
@@ -244,6 +258,8 @@ module mk_rob_chk #(
       read_of_written_slot : assert (!read_unwritten);
       follower_of_waiting_leader : assert (!follower_late);
       leader_outlives_followers : assert (!leader_freed_early);
+      freed_when_drained : assert (!freed_with_beats_pending);
+      follower_reads_leader : assert (!follower_misread);
     end
   end
 
@@ -290,6 +306,12 @@ module mk_rob_chk #(
 
   leader_outlives_followers :
   assert property (@(posedge clk) disable iff (!rst_n) !leader_freed_early);
+
+  freed_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !freed_with_beats_pending);
+
+  follower_reads_leader :
+  assert property (@(posedge clk) disable iff (!rst_n) !follower_misread);
 
   release_reported :
   assert property (@(posedge clk) disable iff (!rst_n) !release_mismatch);

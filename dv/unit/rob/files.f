@@ -13,4 +13,5 @@ rtl/port/mk_rob_tracker.sv
 rtl/port/mk_rob_lookup.sv
 rtl/port/mk_rob.sv
 rtl/port/mk_rob_tracker_chk.sv
+rtl/port/mk_rob_lookup_chk.sv
 rtl/port/mk_rob_chk.sv
