@@ -30,7 +30,7 @@ ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top
 ci:
 	+@MK_CI_START=$$(date +%s) $(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks
 
-checks: test mutants model formal lint-done elab-done
+checks: test mutants model lint-done elab-done
 
 # each step reports its own time and, under make ci, when it ended
 STEP_START = start=$$(date +%s)
@@ -93,10 +93,11 @@ model:
 	  grep -E "states|No error" $(BUILD)/model/$$name.log | tail -3; \
 	done; $(STEP_END)
 
-# outside ci until every unit runs at the top level; the proof's groups and depths are in formal/rob
+# the reorder-buffer proof, one sby task per invariant group and the covers; make test runs the
+# same tasks as entries named formal_<task>, so that make ci runs each once
 formal:
-	@mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/rob_tags formal/rob/rob_tags.sby
+	+@$(STEP_START); python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests formal || exit 1; \
+	  $(STEP_END)
 
 clean:
 	rm -rf $(BUILD)

@@ -656,6 +656,148 @@ Cover points
    * - Every counter above zero before a Q-Channel stop
      - ``counter_clear_qchannel``
 
+Formal proof
+------------
+
+``make formal`` proves the tag bookkeeping of the reorder buffer with
+SymbiYosys (``formal/rob/rob_tags.sby``). The harness
+``formal/rob/formal_rob.sv`` holds one ``mk_rob`` with the bound checkers
+``mk_rob_chk``, ``mk_rob_tracker_chk`` and ``mk_rob_lookup_chk``, and drives
+every input of the reorder buffer freely except for the assumptions below.
+Rows may be followers, cache lookups may hit or miss and reserve or not, fills
+are taken or held at will, and aborts, range rules, SLVERR and DECERR are free.
+Each group is proved unbounded by induction of depth one over strengthening
+invariants written in the harness, with a limit of 840 seconds per task. The
+pending and reads groups do not finish within the limit, so they are
+undecided, and the checks group, which assumes them, is proved only under them.
+Both are listed as known failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Proof
+     - Product
+   * - ``ENTRIES``
+     - 8
+     - 256
+   * - ``BEAT_SLOTS``
+     - 16
+     - 512
+   * - ``IDS``
+     - 2
+     - 16
+   * - ``READS_PER_ID``
+     - 2
+     - 16
+   * - Lookup queue and result queue
+     - 16 rows and 8 results
+     - the same
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``rst_n`` is low in the first cycle.
+     - The state before the first reset is undefined.
+   * - A row request that waits for ``ready`` keeps every field except
+       ``leader_valid`` and ``leader``.
+     - This is the handshake of the address generator, whose window may
+       withdraw or change a match while the row waits.
+   * - A row that is read spans at most 16 beats.
+     - The beat buffer of the proof has 16 slots. At full size the largest
+       row (65 beats) fits the 512 slots.
+   * - R beats arrive only on an ID with a burst outstanding, in burst order
+       within the ID, with ``rlast`` on exactly the last beat.
+     - AXI4 read ordering.
+   * - Every accepted lookup is answered exactly four cycles later with its
+       own context. Hit, reservation and way are free.
+     - The result timing of the cache port (``mk_cache_if``).
+
+The invariants are grouped, and each group is a task of its own. A group
+assumes its own invariants and those of the groups it depends on in the cycle
+before, and the invariants of lower groups in the same cycle. No group assumes
+a property of the same cycle that depends on it, so the argument closes by
+induction on time. The checks group proves every assertion of the three bound
+checkers with all invariants of the same cycle assumed. A group that is not
+proved, or reaches the timeout, fails. ``make formal`` runs the tasks through
+the test runner as entries named ``formal_<task>``, as many at once as the
+job slots allow, and ``make test`` runs them with every other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Invariants
+   * - lookup
+     - The rows of the lookup queue, the issue position, the lookup register,
+       the four cache stages and the result queue follow each other beat by
+       beat, and the open run of missed beats ends at the oldest result.
+   * - order
+     - Entry pointers, shadow entry states, allocation and release order, and
+       the two-beat output buffer.
+   * - ids
+     - Per-ID burst FIFOs against the bursts on the bus, R beats in the
+       two-beat R buffer, ``rlast`` positions, and runs in the tracker queue of
+       1 to 16 beats.
+   * - regions
+     - Beat regions follow each other in allocation order and add up with the
+       free space to the buffer size, a follower shares its leader's region
+       and beat count, and a leader knows its youngest follower.
+   * - slots
+     - Slot ownership, unwritten slots per entry against the remaining beat
+       count.
+   * - pending
+     - Every unwritten owned slot waits in exactly one place (a lookup not yet
+       issued or in flight, the open run, the tracker queue or a burst), and
+       reservations and pending fills match the checker's shadow.
+   * - reads
+     - Every run in the tracker queue and every burst lies inside its entry's
+       region, and every row of the lookup queue is a whole allocated region
+       with an entry of its own.
+   * - checks
+     - Every assertion of ``mk_rob_chk``, ``mk_rob_tracker_chk`` and
+       ``mk_rob_lookup_chk``.
+
+The properties that the customer asks for map to these checker assertions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - Every entry is allocated once and freed once
+     - ``no_entry_allocated_twice``, ``freed_after_consumption``
+   * - Rows are released in issue order
+     - ``released_in_order``, ``released_once``, ``consumed_after_release``
+   * - A leader is freed only after its youngest follower is consumed
+     - ``leader_outlives_followers``, ``follower_of_waiting_leader``
+   * - No beat slot is owned twice
+     - ``no_double_allocation``, ``write_to_owned_slot``, ``slot_written_once``
+   * - Every outstanding read's ID FIFO is consistent
+     - ``outstanding_matches_fifo``, ``outstanding_within_limit``,
+       ``beat_has_burst``
+   * - No read outstanding or beat unwritten when an entry drains, aborted
+       jobs included
+     - ``freed_when_drained``, ``released_complete``, ``read_of_written_slot``
+   * - A follower reads only its leader's beats
+     - ``follower_reads_leader``, ``read_from_owned_slot``
+   * - Cache results, runs, reservations and fills
+     - ``result_in_lookup_order``, ``result_taken_in_sequence``,
+       ``run_starts_at_first_miss``, ``hit_ends_run``,
+       ``row_resolved_at_last_result``, ``reservation_of_popped_miss``,
+       ``lookups_in_flight_counted``, ``reserved_once``,
+       ``fill_only_when_reserved``, ``fill_for_every_reservation``,
+       ``fill_to_reserved_way``
+
+Each of them is also a concurrent assertion that runs in Verilator in the
+reorder-buffer testbench and in every top-level test. The cover task reaches a
+full reorder buffer, a second burst of a split row, both IDs full, a consumed
+follower, a leader freed after its follower, a hit that ends a run of misses,
+a reservation, an accepted fill and a row whose every beat hit, so the
+environment is not vacuous.
+
 Coverage
 --------
 

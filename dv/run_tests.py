@@ -164,7 +164,7 @@ class Test:
                                         timeout=timeout, text=True, errors="replace")
                 log.write(result.stdout)
             passed = result.returncode == 0
-            if self.groups[0] not in ("tb", "check"):
+            if self.groups[0] not in ("tb", "check", "formal"):
                 passed = passed and "PASS" in result.stdout.splitlines()
             self.status = "PASS" if passed else "FAIL"
             if not passed:
@@ -321,6 +321,24 @@ def harness_tests(build_dir, coverage=False):
     return [build], tests
 
 
+def formal_tests(build_dir):
+    # one run per task of the reorder-buffer proof, so that each group passes or fails on its own
+    script = ROOT / "formal" / "rob" / "rob_tags.sby"
+    if not script.exists():
+        return []
+    tasks, in_tasks = [], False
+    for line in script.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            in_tasks = line == "[tasks]"
+        elif in_tasks and line and not line.startswith("#"):
+            tasks.append(line.split()[0])
+    prefix = build_dir / "formal" / "rob_tags"
+    return [Test(f"formal_{task}", ["formal"],
+                 ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task], ROOT)
+            for task in tasks]
+
+
 def check_tests(build_dir):
     tests = []
     for script in sorted((ROOT / "dv" / "check").glob("*.py")):
@@ -434,7 +452,9 @@ def main():
     builds, tests = unit_tests(build_dir, runtime, runtime_job, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
     simulations = tests + harness
-    tests = [test for test in simulations + check_tests(build_dir) if selected(test, patterns)]
+    # the proof's tasks are the longest single jobs, so they go first
+    tests = [test for test in formal_tests(build_dir) + simulations + check_tests(build_dir)
+             if selected(test, patterns)]
     if args.coverage:
         check = coverage_check(build_dir, [test for test in simulations if test in tests])
         if selected(check, patterns):
