@@ -3,6 +3,7 @@ rtl/ctrl/mk_index_streamer_chk.sv
 rtl/ctrl/mk_index_streamer_fetch_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
+rtl/ctrl/mk_out_writer_chk.sv
 rtl/ctrl/mk_job_engine_chk.sv
 rtl/ctrl/mk_power_ctrl_chk.sv
 rtl/ctrl/mk_regs_chk.sv

@@ -128,6 +128,14 @@ module mk_out_writer
   logic [CHUNK_LANES-1:0][31:0] dividend;
   logic [24:0] divisor;
   logic [CHUNK_LANES-1:0][31:0] quotient;
+  logic [CHUNK_LANES-1:0][31:0] converted;
+  logic divide_skip;
+  logic skip_issue;
+  logic skipped;
+  logic divide_pending;
+  logic divide_data;
+  logic divide_order_ok;
+  logic divide_clk;
   logic [CHUNK_LANES-1:0][15:0] narrowed;
   pack_token_t pack_token;
   logic [CTL_DATA_WIDTH-1:0] pack_data;
@@ -243,8 +251,9 @@ module mk_out_writer
   assign chunk_elements = bag_format == OUTPUT_FP32 ? dim_t'(8) : dim_t'(CHUNK_LANES);
   assign last_chunk = elements_left <= chunk_elements;
   assign credit_ok = credits_used < CREDIT_WIDTH'(BEAT_FIFO_DEPTH);
-  assign chunk_issue = bag_active && !flush_pending && credit_ok && (bag_empty || word_loaded);
-  assign flush_issue = bag_active && flush_pending && credit_ok;
+  assign chunk_issue = bag_active && !flush_pending && credit_ok && (bag_empty || word_loaded)
+      && divide_order_ok;
+  assign flush_issue = bag_active && flush_pending && credit_ok && divide_order_ok;
   assign bag_finish = flush_issue || chunk_issue && last_chunk && !bag_flush;
   assign bag_load = next_valid && (!bag_active || bag_finish);
 
@@ -337,19 +346,34 @@ module mk_out_writer
     issue_token.length = bag_length;
   end
 
-  // divider operands, held while no chunk issues; a divisor of one passes every value unchanged
-  always_ff @(posedge clk) begin
-    if (chunk_issue) begin
-      dividend <= chunk_values;
-      divisor  <= bag_mean ? bag_count : 25'd1;
+  // Only mean bags go through the dividers, whose clock runs while a mean chunk is in them. Other
+  // tokens skip to the last stage and take the operand register as their result, so they wait
+  // until no mean token is ahead of them to keep the chunks in order.
+  assign divide_skip = !bag_mean;
+  assign divide_order_ok = !divide_skip || !divide_pending;
+  assign skip_issue = divide_skip && (chunk_issue || flush_issue);
+
+  always_comb begin
+    divide_pending = 1'b0;
+    divide_data = 1'b0;
+    for (int stage = 0; stage < TOKEN_DELAY; stage++) begin
+      divide_pending |= divide_token[stage].data || divide_token[stage].flush;
+      divide_data |= divide_token[stage].data;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_issue) dividend <= chunk_values;
+    if (chunk_issue && !divide_skip) divisor <= bag_count;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       divide_token[0] <= '0;
+      skipped <= 1'b0;
     end else begin
-      divide_token[0] <= issue_token;
+      divide_token[0] <= divide_skip ? '0 : issue_token;
+      skipped <= skip_issue;
     end
   end
 
@@ -357,22 +381,42 @@ module mk_out_writer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         divide_token[stage] <= '0;
+      end else if (stage == TOKEN_DELAY && skip_issue) begin
+        divide_token[stage] <= issue_token;
       end else begin
         divide_token[stage] <= divide_token[stage-1];
       end
     end
   end
 
+  mk_clock_gate divide_gate (
+      .clk(clk),
+      .enable(divide_data),
+      .test_enable(1'b0),
+      .gated_clk(divide_clk)
+  );
+
   for (genvar lane = 0; lane < CHUNK_LANES; lane++) begin : g_lane
     mk_fp_divide divide (
-        .clk(clk),
+        .clk(divide_clk),
         .dividend(dividend[lane]),
         .divisor(divisor),
         .result(quotient[lane])
     );
 
+    // a skipped chunk leaves as it came, with the dividers' canonical nan
+    always_comb begin
+      if (!skipped) begin
+        converted[lane] = quotient[lane];
+      end else if (dividend[lane][30:23] == 8'hff && dividend[lane][22:0] != '0) begin
+        converted[lane] = FP32_CANONICAL_NAN;
+      end else begin
+        converted[lane] = dividend[lane];
+      end
+    end
+
     mk_fp_narrow narrow (
-        .value  (quotient[lane]),
+        .value  (converted[lane]),
         .is_bf16(divide_token[TOKEN_DELAY].format == OUTPUT_BF16),
         .result (narrowed[lane])
     );
@@ -394,7 +438,7 @@ module mk_out_writer
   always_ff @(posedge clk) begin
     if (divide_token[TOKEN_DELAY].data) begin
       if (divide_token[TOKEN_DELAY].format == OUTPUT_FP32) begin
-        pack_data <= quotient[7:0];
+        pack_data <= converted[7:0];
       end else begin
         pack_data <= narrowed;
       end

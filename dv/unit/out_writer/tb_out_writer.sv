@@ -7,11 +7,15 @@ module tb_out_writer;
   localparam longint ERROR_ADDRESS = 64'h20_0000 + 64'h4000;
   localparam longint RATE_REGION = 64'h80_0000;
   localparam int RATE_BAGS = 400;
+  localparam int POOL_BAGS = 12;
+  localparam int POOL_DIM = 100;
+  localparam int DIVIDE_LATENCY = mk_fp_pkg::DIVIDE_LATENCY;
 
   logic clk;
   logic rst_n;
   int   seed;
   int   cycle;
+  int   phase_start;
 
   mk_drain_if drain0 ();
   mk_drain_if drain1 ();
@@ -162,6 +166,79 @@ module tb_out_writer;
     end
   endtask
 
+  // bags of one job alone, dimension 100 in fp32, for the divider clock counts
+  task automatic make_pool_bags(int slot, pool_mode_e pool, longint region);
+    int base_value;
+    logic [31:0] expected_bits;
+    bag_t bag;
+    jobs.job[slot] = '0;
+    jobs.job[slot].seq = 32'(200 + slot);
+    jobs.job[slot].table_desc.dim = dim_t'(POOL_DIM);
+    jobs.job[slot].output_format = OUTPUT_FP32;
+    jobs.job[slot].pool = pool;
+    for (int number = 0; number < POOL_BAGS; number++) begin
+      bag.slot = slot;
+      bag.number = number;
+      bag.empty = 1'b0;
+      bag.count = $urandom_range(1, 8);
+      bag.address = region + longint'(number) * 4 * POOL_DIM;
+      bag.values = new[((POOL_DIM + 63) / 64) * 64];
+      for (int element = 0; element < bag.values.size(); element++) begin
+        base_value = int'($urandom_range(0, 400)) - 200;
+        bag.values[element] = int_to_single(base_value * (pool == POOL_MEAN ? bag.count : 1));
+        expected_bits = int_to_single(base_value);
+        if (element < POOL_DIM) begin
+          for (int k = 0; k < 4; k++) expected[bag.address+4*element+k] = expected_bits[8*k+:8];
+        end
+      end
+      bags[number%2].push_back(bag);
+    end
+  endtask
+
+  // divider clock edges and mean chunks while counting
+  int divide_edges;
+  int mean_chunks;
+  bit counting;
+
+  always @(posedge dut.divide_clk) if (counting) divide_edges++;
+
+  always @(posedge clk) begin
+    if (counting && dut.chunk_issue && dut.bag_mean) mean_chunks++;
+  end
+
+  task automatic run_pool(string name, int slot, pool_mode_e pool, longint region);
+    make_pool_bags(slot, pool, region);
+    phase_start = cycle;
+    divide_edges = 0;
+    mean_chunks = 0;
+    counting = 1'b1;
+
+    // the drivers start between edges, as they do after reset
+    #1;
+    fork
+      drive_port(0);
+      drive_port(1);
+    join
+    wait (!busy);
+    repeat (20) @(posedge clk);
+    counting = 1'b0;
+    foreach (expected[address]) begin
+      if (address >= region && address < region + SLOT_REGION && !written.exists(address))
+        $fatal(1, "%s: byte %h never written", name, address);
+    end
+    if (pool == POOL_MEAN) begin
+      if (mean_chunks == 0 || divide_edges < DIVIDE_LATENCY ||
+          divide_edges > mean_chunks * DIVIDE_LATENCY)
+        $fatal(
+            1, "%s: %0d divider clock edges for %0d mean chunks", name, divide_edges, mean_chunks
+        );
+    end else if (divide_edges != 0 || mean_chunks != 0) begin
+      $fatal(1, "%s: %0d divider clock edges and %0d mean chunks", name, divide_edges, mean_chunks);
+    end
+    $display("%s: %0d bags in %0d cycles, %0d divider clock edges for %0d mean chunks", name,
+             POOL_BAGS, cycle - phase_start, divide_edges, mean_chunks);
+  endtask
+
   // drain sources
   task automatic drive_port(int port);
     bag_t bag;
@@ -204,7 +281,9 @@ module tb_out_writer;
         for (int lane = 0; lane < 64; lane++) data[lane] = bag.values[64*word+lane];
         // words now and then late, so the writer waits for them at a bag start and mid-bag
         if ($urandom_range(0, 3) == 0) begin
-          repeat ($urandom_range(1, 12)) begin
+          repeat ($urandom_range(
+              1, 12
+          )) begin
             @(posedge clk);
             #1;
           end
@@ -420,6 +499,8 @@ module tb_out_writer;
     jobs.start_valid = 1'b0;
     abort_cycle = 0;
     aborted_slot_aw_after = 0;
+    counting = 1'b0;
+    phase_start = 0;
     make_bags();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -462,13 +543,15 @@ module tb_out_writer;
       if (!written.exists(address) && address >= RATE_REGION)
         $fatal(1, "byte %h never written", address);
     end
+    run_pool("sum job", 0, POOL_SUM, SLOT_REGION * 6);
+    run_pool("mean job", 1, POOL_MEAN, SLOT_REGION * 7);
     $display("PASS");
     $finish;
   end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle - phase_start > WATCHDOG_CYCLES) begin
       $display(
           "bags left %0d %0d, busy %0d active %0d credits %0d outstanding %0d written %0d %0d %0d %0d",
           bags[0].size(), bags[1].size(), busy, dut.bag_active, dut.credits_used, outstanding,
@@ -482,6 +565,9 @@ module tb_out_writer;
           dut.axi_side.burst_valid, dut.axi_side.burst_head.beats, dut.axi_side.burst_head.drop,
           dut.axi_side.beat_count, dut.axi_side.aw_pending, dut.axi_side.response_valid,
           dut.axi_side.bag_loaded, dut.axi_side.beats_left, dut.beat_fifo_valid);
+      $display("drain valid bag %0d %0d word %0d %0d, pending %0d mean %0d", drain0.bag_valid,
+               drain1.bag_valid, drain0.word_valid, drain1.word_valid, dut.divide_pending,
+               dut.bag_mean);
       $fatal(1, "watchdog");
     end
   end
