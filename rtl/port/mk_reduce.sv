@@ -159,6 +159,33 @@ module mk_reduce
   logic write_allowed;
   logic take_max;
 
+  // Lane groups written since each word was claimed. A drain reads only these tiles, so the last
+  // word of a bag that fills fewer than eight groups leaves the others disabled.
+  group_mask_t word_groups[ACC_WORDS];
+  logic [ACC_WORDS-1:0] word_claimed;
+  group_mask_t drain_groups;
+
+  always_comb begin
+    word_claimed = '0;
+    if (open.valid && open.ready) begin
+      for (int unsigned offset = 0; offset < MAX_BAG_WORDS; offset++) begin
+        if (offset < 32'(open.bag.words)) word_claimed[open.base+acc_word_t'(offset)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned word = 0; word < ACC_WORDS; word++) begin
+      if (!rst_n || word_claimed[word]) begin
+        word_groups[word] <= '0;
+      end else if (write_allowed && write_stage.word == acc_word_t'(word)) begin
+        word_groups[word] <= word_groups[word] | write_stage.groups;
+      end
+    end
+  end
+
+  assign drain_groups = word_groups[drain_address];
+
   assign write_allowed = stage_valid[WRITE_STAGE] && !jobs.aborted[write_stage.slot];
   assign take_max = write_stage.max_mode && !write_stage.first_row;
 
@@ -171,7 +198,7 @@ module mk_reduce
 
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
     assign tile_read_enable[group] = (step_read && step_groups[group]) ||
-        max_read_groups[group] || drain_read;
+        max_read_groups[group] || (drain_read && drain_groups[group]);
     assign tile_read_address[group] = drain_read ? drain_address :
         max_read_groups[group] ? stage[MAX_READ_STAGE].word : step.word;
     assign tile_write_enable[group] = write_allowed && write_stage.groups[group];

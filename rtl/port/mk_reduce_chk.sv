@@ -49,6 +49,7 @@ module mk_reduce_chk
     input logic                       drain_started,
     input logic                       drain_started_empty,
     input logic       [          4:0] drain_started_words,
+    input acc_word_t                  drain_address,
     input logic                       read_pending,
     input logic                       word_valid,
     input logic                       drain_starved,
@@ -151,6 +152,28 @@ module mk_reduce_chk
       if (close) closed[close_bag] <= 1'b1;
     end
   end
+
+  // Lane groups that accepted steps wrote since each word was claimed. A drain read enables
+  // exactly these tiles.
+  group_mask_t written_groups[ACC_WORDS];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned word = 0; word < ACC_WORDS; word++) begin
+      if (!rst_n || (claim && claim_words[word])) begin
+        written_groups[word] <= '0;
+      end else if (step_valid && step_ready && step_word == acc_word_t'(word)) begin
+        written_groups[word] <= written_groups[word] | step_write_groups;
+      end
+    end
+  end
+
+  drain_tiles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_read |-> tile_read_enable == written_groups[drain_address]);
+
+  drain_tiles_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_read |-> written_groups[drain_address] != '0);
 
   region_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) claim |-> (live & claim_words) == '0);
@@ -294,6 +317,7 @@ bind mk_reduce mk_reduce_chk #(
     .drain_started(u_bags.drain_start),
     .drain_started_empty(u_bags.current.empty),
     .drain_started_words(u_bags.current_words),
+    .drain_address(drain_address),
     .read_pending(read_pending),
     .word_valid(word_valid_q),
     .drain_starved(drain_starved),

@@ -72,13 +72,43 @@ module tb_lanes;
     end
   end
 
+  // accumulator tiles enabled by drain reads
+  int drain_tiles[LANE_GROUPS];
+
+  always @(posedge clk) begin
+    if (counting && u_reduce.drain_read) begin
+      for (int g = 0; g < LANE_GROUPS; g++) if (u_reduce.tile_read_enable[g]) drain_tiles[g]++;
+    end
+  end
+
   task automatic clear_counts();
     for (int g = 0; g < LANE_GROUPS; g++) begin
       float_edges[g] = 0;
       dequant_edges[g] = 0;
       fma_edges[g] = 0;
       step_count[g] = 0;
+      drain_tiles[g] = 0;
     end
+  endtask
+
+  // a drain reads a tile once for each word of the bag that has an element in it
+  task automatic check_drain(string name, int dim);
+    int expected;
+    int reads;
+    reads = 0;
+    for (int g = 0; g < LANE_GROUPS; g++) begin
+      expected = 0;
+      for (int word = 0; word < (dim + LANES - 1) / LANES; word++) begin
+        if (word * LANES + g * GROUP_LANES < dim) expected++;
+      end
+      if (drain_tiles[g] != expected) begin
+        $fatal(1, "%s: drain enabled tile %0d %0d times, expected %0d", name, g, drain_tiles[g],
+               expected);
+      end
+      reads += drain_tiles[g];
+    end
+    $display("%-14s drain enabled %0d tile reads for %0d words", name, reads,
+             (dim + LANES - 1) / LANES);
   endtask
 
   function automatic bit idle();
@@ -195,6 +225,7 @@ module tb_lanes;
     if (active != expected_active) begin
       $fatal(1, "%s: %0d active lane groups, expected %0d", name, active, expected_active);
     end
+    check_drain(name, dim);
     $display("%-14s %0d steps, %0d of %0d lane groups active in unpack and in the fma lanes", name,
              row_steps, active, LANE_GROUPS);
   endtask
