@@ -568,11 +568,22 @@ module mk_regs
     end
   end
 
+  // The macro draws clock power on every edge, enabled or not, so its clock runs only for an
+  // access. Everything else here stays on the free-running clock.
+  logic table_clk;
+
+  mk_clock_gate table_gate (
+      .clk(clk),
+      .enable(table_enable),
+      .test_enable(1'b0),
+      .gated_clk(table_clk)
+  );
+
   mk_ram_1rw #(
       .DEPTH(TABLE_COUNT),
       .WIDTH(TABLE_DESC_WIDTH)
   ) table_ram (
-      .clk(clk),
+      .clk(table_clk),
       .enable(table_enable),
       .write_enable(table_write_enable),
       .address(table_address),
