@@ -40,6 +40,7 @@ module mk_emb_power_chk
     input logic [1:0] port_log_valid,
     input logic [1:0] port_counters,
     input logic [1:0] drain_bag_valid,
+    input logic       empty_bag_valid,
     input logic [1:0] drain_word_valid,
     input logic       invalidate,
 
@@ -106,8 +107,8 @@ module mk_emb_power_chk
   assign engine_arriving = abort_valid || doorbell_pending || table_response_valid
       || descriptor_rvalid || completion_bvalid || engine_outstanding || engine_events;
   assign streamer_arriving = start_valid || array_rvalid || streamer_outstanding;
-  assign writer_arriving = drain_bag_valid != '0 || drain_word_valid != '0 || output_bvalid
-      || writer_outstanding;
+  assign writer_arriving = drain_bag_valid != '0 || empty_bag_valid || drain_word_valid != '0
+      || output_bvalid || writer_outstanding;
   assign control_arriving = descriptor_arvalid || array_arvalid || completion_awvalid
       || completion_wvalid || output_awvalid || output_wvalid || mc_rvalid || mc_bvalid
       || control_reads_due != '0 || control_writes_due != '0;
@@ -130,7 +131,7 @@ module mk_emb_power_chk
   assign engine_leaving = engine_pulses || engine_log_valid || table_request_valid || start_valid
       || descriptor_arvalid || completion_awvalid || completion_wvalid;
   assign streamer_leaving = streamer_events || streamer_log_valid || array_arvalid
-      || bags_valid != '0;
+      || bags_valid != '0 || empty_bag_valid;
   assign writer_leaving = writer_events || writer_log_valid || output_awvalid || output_wvalid;
   assign control_leaving = mc_arvalid || mc_awvalid || mc_wvalid;
 
@@ -158,8 +159,7 @@ module mk_emb_power_chk
       port_arriving[1] |-> unit_enable[UNIT_PORT1]);
 
   cache_clock_on_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cache_arriving |-> unit_enable[UNIT_CACHE]);
+  assert property (@(posedge clk) disable iff (!rst_n) cache_arriving |-> unit_enable[UNIT_CACHE]);
 
   writer_clock_on_input :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,6 +271,7 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
         counters_port0.stall}
     }),
     .drain_bag_valid({drain1.bag_valid, drain0.bag_valid}),
+    .empty_bag_valid(empty_bags.header_valid),
     .drain_word_valid({drain1.word_valid, drain0.word_valid}),
     .invalidate(cache_control.invalidate),
     .cache_lookup_valid({cache1.lookup_valid, cache0.lookup_valid}),

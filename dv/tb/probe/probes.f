@@ -4,3 +4,4 @@ dv/tb/probe/mk_port_probe.sv
 dv/tb/probe/mk_row_addr_probe.sv
 dv/tb/probe/mk_rob_probe.sv
 dv/tb/probe/mk_reduce_probe.sv
+dv/tb/probe/mk_lanes_probe.sv
