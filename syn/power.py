@@ -1,19 +1,22 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import time
 
 TARGET = 0.05
 CASES = (("idle", "idle stretch of the idle test"),
          ("perf_fp16_d128", "steady stretch of perf_fp16_d128"))
 
-# origins whose activity was measured, set from a measurement or is exact
-ANNOTATED = {"vcd", "saif", "user", "clock", "constant"}
-
 NUMBER = r"([-+0-9.eE]+)"
+IDENTIFIER = r"(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)"
+INSTANCE_LINE = re.compile(rf"^  {IDENTIFIER}\s*{IDENTIFIER}\s*\($")
+MODULE_LINE = re.compile(rf"^module {IDENTIFIER}\s*\(")
+PORT_LINE = re.compile(r"^  (input|output|inout)\b")
 
 
 def fail(message):
@@ -21,91 +24,191 @@ def fail(message):
     sys.exit(1)
 
 
-def gate_activity(vcd, cycles, out):
-    """Transitions per cycle of every gated clock in the waveform, keyed by the gate's path."""
-    scopes, gates = [], {}
-    with open(vcd, "rb") as handle:
-        for raw in handle:
-            words = raw.split()
-            if not words:
+def plain(name):
+    """Yosys and OpenSTA name with escapes and bus spaces removed, hierarchy joined by dots."""
+    return name.replace("\\", "").replace(" ", "").replace("/", ".")
+
+
+# netlist
+
+class Module:
+    def __init__(self, name):
+        self.name = name
+        self.lines = []
+        self.children = []
+        self.cells = 0
+
+    def stub(self):
+        lines, header = [], True
+        for line in self.lines:
+            if header:
+                lines.append(line)
+                header = not line.rstrip().endswith(");")
+            elif PORT_LINE.match(line):
+                lines.append(line)
+        lines.append("endmodule\n")
+        return lines
+
+
+def read_netlist(path):
+    modules, current = {}, None
+    with open(path) as handle:
+        for line in handle:
+            if current is None:
+                match = MODULE_LINE.match(line)
+                if match:
+                    current = Module(match.group(1).strip())
+                    current.lines.append(line)
                 continue
-            if words[0] == b"$scope":
-                scopes.append(words[2].decode())
-            elif words[0] == b"$upscope":
+            current.lines.append(line)
+            if line.startswith("endmodule"):
+                modules[current.name] = current
+                current = None
+                continue
+            match = INSTANCE_LINE.match(line)
+            if match:
+                current.children.append((match.group(1).strip(), match.group(2).strip()))
+    return modules
+
+
+def subtree_cells(modules, name, memo):
+    if name not in memo:
+        module = modules[name]
+        total = 0
+        for kind, _ in module.children:
+            total += subtree_cells(modules, kind, memo) if kind in modules else 1
+        memo[name] = total
+    return memo[name]
+
+
+def partition(modules, top, limit):
+    """Parts of at most limit cells: (instance path, module, whole), whole False for the module's own
+    cells with its submodules left empty."""
+    memo, parts = {}, []
+
+    def visit(path, name):
+        if subtree_cells(modules, name, memo) <= limit:
+            parts.append((path, name, True))
+            return
+        parts.append((path, name, False))
+        for kind, instance in modules[name].children:
+            if kind in modules:
+                visit(f"{path}.{plain(instance)}" if path else plain(instance), kind)
+
+    visit("", top)
+    return parts, memo
+
+
+def write_part(modules, name, whole, out):
+    needed, stubs = [], []
+    if whole:
+        pending, seen = [name], set()
+        while pending:
+            current = pending.pop()
+            if current in seen:
+                continue
+            seen.add(current)
+            needed.append(current)
+            pending += [kind for kind, _ in modules[current].children if kind in modules]
+    else:
+        needed = [name]
+        stubs = sorted({kind for kind, _ in modules[name].children if kind in modules})
+    with open(out, "w") as handle:
+        for module in needed:
+            handle.writelines(modules[module].lines)
+        for module in stubs:
+            handle.writelines(modules[module].stub())
+
+
+# activity
+
+def read_saif(path):
+    """Toggle count and high time of every bit, keyed by its plain path below the harness top."""
+    signals, scopes = {}, []
+    duration = None
+    net_line = re.compile(r"^\s*\((\S+) \(T0 (\d+)\) \(T1 (\d+)\).*\(TC (\d+)\)")
+    with open(path) as handle:
+        for line in handle:
+            stripped = line.strip()
+            if stripped.startswith("(INSTANCE"):
+                scopes.append(stripped.split()[1])
+                continue
+            if stripped.startswith("(DURATION"):
+                duration = int(stripped.split()[1].rstrip(")"))
+                continue
+            match = net_line.match(line)
+            if match:
+                name = match.group(1).replace("\\", "")
+                key = ".".join(scopes[1:] + [name])
+                signals[key] = (int(match.group(4)), int(match.group(2)), int(match.group(3)))
+                continue
+            # an instance closes at its own indent, its net list one deeper
+            if stripped == ")" and scopes and len(line) - len(line.lstrip()) == len(scopes):
                 scopes.pop()
-            elif words[0] == b"$var" and words[4] == b"gated_clk" and words[2] == b"1":
-                # the first two scopes are the harness top and mk_emb
-                gates.setdefault(words[3], []).append(".".join(scopes[2:]))
-            elif words[0] == b"$enddefinitions":
-                break
-        header_end = handle.tell()
-    if not gates:
-        fail(f"no gated clocks in {vcd}")
-
-    # count rising edges by searching the value changes for each code
-    rises = dict.fromkeys(gates, 0)
-    chunk_size = 1 << 26
-    with open(vcd, "rb") as handle:
-        handle.seek(header_end)
-        tail = b""
-        while True:
-            chunk = handle.read(chunk_size)
-            if not chunk:
-                break
-            block = tail + chunk
-            cut = block.rfind(b"\n") + 1
-            for code in rises:
-                rises[code] += block[:cut].count(b"\n1" + code + b"\n")
-            tail = block[cut:]
-    with open(out, "w") as script:
-        for code, paths in gates.items():
-            for path in paths:
-                script.write(f"{{{path}}} {2 * rises[code] / cycles:.6f}\n")
-    return len(gates)
+    if duration is None or not signals:
+        fail(f"no signals in {path}")
+    return signals
 
 
-def run_sta(args, vcd, log, gates):
+def write_activity(signals, top, path, cycles, out):
+    prefix = f"{top}.{path}." if path else f"{top}."
+    count = 0
+    with open(out, "w") as handle:
+        for key, (toggles, low, high) in signals.items():
+            if not key.startswith(prefix):
+                continue
+            duty = high / (low + high) if low + high else 0.0
+            handle.write(f"{key[len(prefix):]} {toggles / cycles:.6g} {duty:.4f}\n")
+            count += 1
+    return count
+
+
+# analysis
+
+def run_sta(args, name, netlist, runs, log):
     env = dict(os.environ,
-               POWER_LIBS=pathlib.Path(args.libs).read_text(),
-               POWER_NETLIST=str(pathlib.Path(args.netlist).resolve()),
-               POWER_SDC=str(pathlib.Path(args.sdc).resolve()),
-               POWER_SCOPE=args.scope,
-               POWER_VCD=str(vcd.resolve()),
-               POWER_GATES=str(gates.resolve()))
+               POWER_LIBS=args.libs,
+               POWER_NETLIST=str(netlist.resolve()),
+               POWER_TOP=name,
+               POWER_PERIOD=str(args.period),
+               POWER_RUNS=" ".join(f"{label}={activity.resolve()}" for label, activity in runs))
     script = pathlib.Path(__file__).with_name("power.tcl")
     with open(log, "w") as out:
-        result = subprocess.run(["sta", "-no_init", "-exit", str(script)], env=env, stdout=out,
-                                stderr=subprocess.STDOUT, check=False)
-    text = log.read_text()
+        result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(script)], env=env,
+                                stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                check=False)
     if result.returncode != 0:
-        fail(f"sta exited with {result.returncode}, see {log}")
-    return text
+        fail(f"sta exited with {result.returncode} on {name}, see {log}")
+    return log.read_text()
 
 
-def parse(text, log):
-    total = None
-    origins = {}
-    gates = None
-    for line in text.splitlines():
-        match = re.match(rf"\s*Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}", line)
-        if match:
-            total = [float(value) for value in match.groups()]
-        match = re.match(r"activity origin (\S+) (\d+)", line)
-        if match:
-            origins[match.group(1)] = int(match.group(2))
-        match = re.match(r"clock gates (\d+) annotated (\d+)", line)
-        if match:
-            gates = (int(match.group(1)), int(match.group(2)))
-    if total is None:
-        fail(f"no Total line in the power report of {log}")
-    if not origins:
-        fail(f"no activity origins in {log}")
-    if gates is None:
-        fail(f"no clock gate annotation in {log}")
-    if gates[1] != gates[0]:
-        fail(f"{gates[0] - gates[1]} of {gates[0]} clock gates have no activity from the waveform")
-    internal, switching, leakage, _ = total
-    return internal + switching, leakage, origins
+def parse_runs(text, labels, log):
+    results = {}
+    for label in labels:
+        begin = text.find(f"run {label} begin\n")
+        end = text.find(f"run {label} end\n")
+        if begin < 0 or end < 0:
+            fail(f"no report for {label} in {log}")
+        section = text[begin:end]
+        total, pins, matched = None, None, None
+        for line in section.splitlines():
+            match = re.match(rf"\s*Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}", line)
+            if match:
+                total = [float(value) for value in match.groups()]
+            match = re.match(r"pins annotated (\d+) of (\d+)", line)
+            if match:
+                pins = (int(match.group(1)), int(match.group(2)))
+            match = re.match(r"nets matched (\d+) of (\d+) signals", line)
+            if match:
+                matched = (int(match.group(1)), int(match.group(2)))
+        if total is None:
+            fail(f"no Total line for {label} in {log}")
+        if pins is None or pins[1] == 0:
+            fail(f"no pin count for {label} in {log}")
+        if matched is None:
+            fail(f"no annotation count for {label} in {log}")
+        results[label] = (total, pins, matched)
+    return results
 
 
 def main():
@@ -114,37 +217,88 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--libs", required=True)
     parser.add_argument("--sdc", required=True)
-    parser.add_argument("--scope", default="mk_emb/mk_emb")
-    parser.add_argument("--cycles", type=int, default=2000)
-    parser.add_argument("--note", default="")
+    parser.add_argument("--top", default="mk_emb")
+    parser.add_argument("--part-cells", type=int, default=400000)
     args = parser.parse_args()
 
     build = pathlib.Path(args.build)
     if not pathlib.Path(args.netlist).exists():
         fail(f"no netlist at {args.netlist}")
-    results = {}
-    for name, _ in CASES:
-        vcd = build / f"{name}.vcd"
-        if not vcd.exists() or vcd.stat().st_size == 0:
-            fail(f"no activity at {vcd}")
-        gates = build / f"{name}.gates.txt"
-        gate_activity(vcd, args.cycles, gates)
-        log = build / f"{name}.sta.log"
-        results[name] = parse(run_sta(args, vcd, log, gates), log)
+    period = re.search(r"^set clk_period\s+([0-9.]+)", pathlib.Path(args.sdc).read_text(), re.M)
+    if not period:
+        fail(f"no clock period in {args.sdc}")
+    args.period = float(period.group(1))
 
-    print(f"dynamic power at the slow corner, {args.cycles} cycles of activity each")
-    if args.note:
-        print(args.note)
-    for name, description in CASES:
-        dynamic, leakage, origins = results[name]
-        pins = sum(origins.values())
-        missing = {origin: count for origin, count in origins.items() if origin not in ANNOTATED}
-        share = sum(missing.values()) / pins if pins else 1.0
-        print(f"  {description}: dynamic {dynamic * 1e3:.4f} mW, leakage {leakage * 1e3:.4f} mW")
-        print(f"    {pins} pins, {100 * share:.1f}% without annotated activity ("
-              + ", ".join(f"{origin} {count}" for origin, count in sorted(missing.items())) + ")")
-    idle = results["idle"][0]
-    busy = results["perf_fp16_d128"][0]
+    # waveforms
+    activity = {}
+    for name, _ in CASES:
+        saif = build / f"{name}.saif"
+        if not saif.exists() or saif.stat().st_size == 0:
+            fail(f"no activity at {saif}")
+        signals = read_saif(saif)
+        clock = signals.get(f"{args.top}.clk")
+        if not clock or clock[0] < 2:
+            fail(f"no clock toggles in {saif}")
+        activity[name] = (signals, clock[0] / 2)
+
+    # hierarchy parts
+    modules = read_netlist(args.netlist)
+    if args.top not in modules:
+        fail(f"no module {args.top} in {args.netlist}")
+    parts, cells = partition(modules, args.top, args.part_cells)
+    groups = collections.OrderedDict()
+    for path, name, whole in parts:
+        groups.setdefault((name, whole), []).append(path)
+
+    parts_dir = build / "parts"
+    parts_dir.mkdir(parents=True, exist_ok=True)
+    totals = {name: [0.0, 0.0, 0.0] for name, _ in CASES}
+    rows = []
+    for index, ((name, whole), paths) in enumerate(groups.items()):
+        netlist = parts_dir / f"part{index}.v"
+        write_part(modules, name, whole, netlist)
+        runs = []
+        for path in paths:
+            for case, _ in CASES:
+                signals, cycles = activity[case]
+                label = f"{path or args.top}:{case}"
+                out = parts_dir / f"part{index}.{len(runs)}.activity"
+                if write_activity(signals, args.top, path, cycles, out) == 0:
+                    fail(f"no waveform signals under {path or args.top}")
+                runs.append((label, out))
+        log = parts_dir / f"part{index}.sta.log"
+        start = time.time()
+        text = run_sta(args, name, netlist, runs, log)
+        results = parse_runs(text, [label for label, _ in runs], log)
+        peak = re.search(r"peak memory (\d+)", text)
+        for path in paths:
+            for case, _ in CASES:
+                total, (annotated, pins), matched = results[f"{path or args.top}:{case}"]
+                internal, switching, leakage, _ = total
+                totals[case][0] += internal
+                totals[case][1] += switching
+                totals[case][2] += leakage
+                rows.append((path or args.top, "" if whole else " (own cells)", case,
+                             internal + switching, pins, annotated, matched))
+        print(f"part {path or args.top}{'' if whole else ' (own cells)'}: "
+              f"{cells[name] if whole else len(modules[name].children)} cells, "
+              f"{time.time() - start:.0f} s" + (f", peak {int(peak.group(1)) / 1e9:.1f} GB" if peak else ""),
+              flush=True)
+
+    print()
+    print("dynamic power at the slow corner, activity per cycle from the SAIF of each case")
+    print(f"{'part':<44} {'case':<15} {'dynamic mW':>11} {'leaf pins':>10} {'annotated':>10} "
+          f"{'bits matched':>13}")
+    for path, note, case, dynamic, pins, annotated, matched in rows:
+        print(f"{path + note:<44} {case:<15} {dynamic * 1e3:>11.4f} {pins:>10} "
+              f"{100 * annotated / pins:>9.1f}% {matched[0]:>6} of {matched[1]:<6}")
+    print()
+    for case, description in CASES:
+        internal, switching, leakage = totals[case]
+        print(f"{description}: dynamic {(internal + switching) * 1e3:.4f} mW (internal "
+              f"{internal * 1e3:.4f}, switching {switching * 1e3:.4f}), leakage {leakage * 1e3:.4f} mW")
+    idle = sum(totals["idle"][:2])
+    busy = sum(totals["perf_fp16_d128"][:2])
     if busy <= 0:
         fail("the throughput case has no dynamic power")
     ratio = idle / busy

@@ -2,49 +2,75 @@ foreach library [split [string trim $::env(POWER_LIBS)]] {
   read_liberty $library
 }
 read_verilog $::env(POWER_NETLIST)
-link_design mk_emb
-set ::env(DESIGN_NAME) mk_emb
-set ::mk_before_placement 1
-read_sdc $::env(POWER_SDC)
-read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_VCD)
+link_design $::env(POWER_TOP)
 
-# gated clock activity by gate, measured in the waveform
-set gate_activity [dict create]
-set handle [open $::env(POWER_GATES)]
-while {[gets $handle line] >= 0} {
-  dict set gate_activity [lindex $line 0] [lindex $line 1]
+# A virtual clock sets the period that activities are given in. The clock input of the part is an
+# ordinary input, because OpenSTA sets no activity on a clock port, and it takes the toggles of the
+# unit's gated clock from the waveform.
+create_clock -name clk -period $::env(POWER_PERIOD)
+
+proc plain {name} {
+  return [string map {\\ "" " " "" / .} $name]
 }
-close $handle
 
-# the netlist does not keep the behavioral gate's names, so each cell is matched through its wrapper
-set gate_count 0
-set gate_annotated 0
-foreach cell [get_cells -hierarchical *] {
-  if {![string match ICG* [get_property $cell ref_name]]} {
-    continue
+# Named nets of the part and the leaf pins that drive them. A net driven from a part left out, or
+# from an input, is annotated at its leaf loads instead.
+set net_drivers [dict create]
+foreach net [get_nets -hierarchical *] {
+  set drivers [sta::net_driver_pins $net]
+  if {![llength $drivers]} {
+    set drivers [sta::net_load_pins $net]
   }
-  incr gate_count
-  set name [string map {\\ "" / .} [get_full_name $cell]]
-  regsub {\.u_cell$} $name "" gate
-  if {![dict exists $gate_activity $gate]} {
-    puts "clock gate without activity: $name"
-    continue
+  if {[llength $drivers]} {
+    dict set net_drivers [plain [get_full_name $net]] $drivers
   }
-  incr gate_annotated
-  set output [get_pins -of_objects $cell -filter "direction == output"]
-  set_power_activity -pins $output -activity [dict get $gate_activity $gate] -duty 0.5
 }
-puts "clock gates $gate_count annotated $gate_annotated"
-report_activity_annotation
+set input_ports [dict create]
+foreach port [get_ports -filter "direction == input"] {
+  dict set input_ports [plain [get_full_name $port]] $port
+}
+puts "nets with drivers [dict size $net_drivers], inputs [dict size $input_ports]"
 
-# where the activity of every pin came from
-set origins [dict create]
-foreach pin [get_pins -hierarchical *] {
-  dict incr origins [lindex [get_property $pin activity] 2]
-}
-dict for {origin count} $origins {
-  puts "activity origin $origin $count"
+foreach run [split [string trim $::env(POWER_RUNS)]] {
+  regexp {^([^=]+)=(.*)$} $run -> label path
+  puts "run $label begin"
+
+  # Every driver of a net and every input whose name is a bit of the waveform takes that bit's
+  # toggles per cycle. The rest is propagated by OpenSTA from these.
+  set signals 0
+  set matched 0
+  set annotated [dict create]
+  set handle [open $path]
+  while {[gets $handle line] >= 0} {
+    lassign $line name activity duty
+    incr signals
+    if {[dict exists $net_drivers $name]} {
+      foreach pin [dict get $net_drivers $name] {
+        set_power_activity -pins $pin -activity $activity -duty $duty
+        dict set annotated $pin 1
+      }
+      incr matched
+    } elseif {[dict exists $input_ports $name]} {
+      set_power_activity -input_ports [dict get $input_ports $name] -activity $activity -duty $duty
+      incr matched
+    }
+  }
+  close $handle
+  puts "nets matched $matched of $signals signals"
+
+  report_power -digits 6
+
+  puts "pins annotated [dict size $annotated] of [sta::network_leaf_pin_count]"
+  puts "run $label end"
 }
 
-report_power -digits 6
+if {[file readable /proc/self/status]} {
+  set status [open /proc/self/status]
+  while {[gets $status line] >= 0} {
+    if {[regexp {^VmHWM:\s+(\d+)} $line -> kilobytes]} {
+      puts "peak memory [expr {$kilobytes * 1000}]"
+    }
+  }
+  close $status
+}
 exit
