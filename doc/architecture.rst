@@ -280,7 +280,10 @@ their responses. Each burst's address is held in a 128 x 43-bit RAM, read only
 to log an error response. The writer counts write responses per bag and
 reports a bag once all its writes are acknowledged. An empty bag is written as
 zeros without an accumulator read, and one of an aborted job is dropped at the
-address side and counted as discarded.
+address side and counted as discarded. Only mean bags pass through the
+divider, whose clock is gated while no mean chunk is in it. Other chunks skip
+to the last stage of the conversion pipeline and issue only when no mean chunk
+is ahead, so chunks leave in order.
 
 Power
 -----
@@ -383,8 +386,10 @@ released to unpack, a tail or row record taken with it, an index record or
 bag header popped, an accumulator step or drain, a table snapshot or table
 register access) and a write only with a nonzero mask. The accumulator is
 tiled by lane group, so a step reads and writes only the tiles of its groups.
-A drain reads the whole word across the eight tiles, including groups beyond
-the bag's dimension.
+The datapath records the lane groups written since each word was claimed, and
+a drain reads only those tiles. The register block's table RAM has a clock gate
+of its own, opened by its access enable, because the macro draws clock power on
+every edge.
 
 Q-Channel
 ~~~~~~~~~

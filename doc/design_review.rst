@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading
-of the plan and the requirements. Every finding was worked through a concrete
+of the plan and the requirements. The CR rows come from a review of the built
+design, its tests and its measured figures. Every finding was worked through a concrete
 case and the plan was fixed before the affected RTL was written. The table
 keeps each finding with its failing case, its severity, the fix and the test or
 run that covers it. A row whose test does not exist yet says so.
@@ -149,7 +150,7 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result
      - Invalidate-all marks every pending way as cancelled, and a fill into a
        cancelled way leaves the line invalid. No epoch is carried by fills.
-     - ``m1_fill_cancel``, the M1 case of the cache unit test and the read-protocol Murphi model (``make model``).
+     - ``m1_fill_cancel``, the M1 case of the cache unit test and the pipeline Murphi model (``make model``).
    * - MC2
      - Two missing lookups of one set on consecutive cycles: a stall keyed
        only on the compare stage let the second tag read meet the first
@@ -166,3 +167,86 @@ run that covers it. A row whose test does not exist yet says so.
        cleared and powered down only once it has no pending line and the
        bank's tag read, compare and data read stages are empty.
      - ``m4_way_off_hit``, the M4 case of the cache unit test and the pipeline Murphi model.
+   * - CR1
+     - The reorder-buffer proof assumed that no row follows a leader and tied
+       the cache lookups off, so followers, hits, miss runs and fills, the
+       parts that changed most, were outside it.
+     - Verification gap
+     - The proof takes followers, a free cache answering four cycles after
+       each lookup, free fills, aborts and error responses, with a checker of
+       the lookup stage. Its pending and reads groups stay undecided within
+       the 840-second limit of a task.
+     - ``make formal`` (``formal_<group>`` entries of ``make test``), the
+       checkers in the rob unit test and every top-level test.
+   * - CR2
+     - The idle-power ratio was not measured: OpenSTA ran out of memory on
+       the full netlist with the throughput waveform, and the idle figure was
+       dominated by the register block's table RAM, whose macro draws clock
+       power on every edge.
+     - Missed target
+     - ``make power`` analyses the netlist one part at a time with the
+       activity of each instance from SAIF. The table RAM's clock is gated
+       by its access enable.
+     - ``make power``
+   * - CR3
+     - The 16 pipelined dividers of the output writer were clocked in every
+       cycle of the writer's clock in every pooling mode, so a sum job paid
+       for fifteen stages of 16 dividers.
+     - Power
+     - Only chunks of mean bags enter the dividers, whose clock is gated
+       while no mean chunk is in them. Other chunks skip to the last stage
+       and wait until no mean chunk is ahead, so order is kept.
+     - ``out_writer`` unit test (edge counts) and ``mk_out_writer_chk``.
+   * - CR4
+     - A drain enabled all eight accumulator tiles of each word, so a bag of
+       dimension 8 read eight tiles for one of data.
+     - Power
+     - The datapath keeps the lane groups written since each word was
+       claimed, and a drain reads only those tiles.
+     - ``lanes`` unit test (dimensions 8, 40 and 100) and the ``drain_tiles``
+       assertion of ``mk_reduce_chk``.
+   * - CR5
+     - A job of about 1,500 empty bags and 2,900 rows took about 47,000
+       cycles at 200 to 264 cycles of latency, because a port queued at most
+       four empty bags and drained them in order behind bags that wait on
+       memory.
+     - Throughput
+     - Empty bags go from the index streamer to the output writer on a bag
+       interface of their own. The writer takes bags back to back and keeps
+       128 bursts awaiting responses.
+     - ``perf_empty_bags``, ``perf_empty_bags_fast``,
+       ``perf_empty_bags_mixed``
+   * - CR6
+     - A run of missed beats was pushed to the read tracker only when a hit
+       ended it or the row's last lookup result arrived, so a 65-beat row
+       that missed entirely was read about 65 cycles late.
+     - Throughput
+     - A run is also pushed when it reaches 16 beats.
+     - ``long_miss_rows``, the long-row phase of the rob unit test and
+       ``dr8_miss_bandwidth``.
+   * - CR7
+     - No test reached the cache's fill-starvation guard, and the window's
+       select-stage term that drops a match whose slot is overwritten in the
+       same cycle might have been dead.
+     - Verification gap
+     - The term is reachable: a row whose match is the oldest slot waits in
+       the select stage while the row ahead of it allocates into that slot.
+       It stays.
+     - ``window_overwrite`` (the repeat is read again), ``fill_starvation``
+       and ``hit_fill_one_bank`` with their cover points.
+   * - CR8
+     - No top-level test cleared ``CLOCK_GATING`` or checked the unit enable
+       bits of ``POWER_STATUS`` while idle.
+     - Verification gap
+     - Tests added.
+     - ``clock_gating_off``, ``clock_gating_idle``
+   * - CR9
+     - The test plan's "Not covered yet" list held cases that a test at the
+       ports can reach.
+     - Verification gap
+     - A test for each case that the ports can reach. The cases that cannot
+       be seen at the ports stay listed with their reason.
+     - ``overlapping_outputs``, ``table_rewrite``,
+       ``completion_write_error``, ``reset_completion_write``,
+       ``qchannel_apb_meet``, ``pooling_float64`` and the cover points of
+       ``make test``.

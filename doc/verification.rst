@@ -834,9 +834,9 @@ statements instead.
 Power
 -----
 
-Clock gating and memory enables are checked by a bound checker in every
-top-level test and by three unit testbenches, all run by ``make test``. The
-idle-power figure comes from ``make power``, which is outside CI.
+Clock gating and memory enables are checked by bound checkers in every
+top-level test and by four unit testbenches, all run by ``make test``. The
+idle-power ratio comes from ``make power``, which is outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -860,7 +860,12 @@ idle-power figure comes from ``make power``, which is outside CI.
        100. It fails on a group clocked without a step of the row, a clock on
        the unpack path the format does not use, more edges than a step's
        pipeline depth plus one per step, a group with work that is never
-       clocked, and any lane clock while both units are idle.
+       clocked, and any lane clock while both units are idle. The drain of
+       each bag must enable each accumulator tile exactly once per word with
+       an element in it (for example 5 reads for dimension 40 and 13 for
+       dimension 100). ``mk_reduce_chk`` asserts in every test that a drain
+       read enables exactly the tiles that steps wrote since the word was
+       claimed.
    * - ``clock_gate``
      - One gate and two in series, with random enables. The gated clocks
        follow the latched enables without glitches, and transfers from
@@ -872,18 +877,40 @@ idle-power figure comes from ``make power``, which is outside CI.
        ``MK_ASAP7`` each access enables exactly one bank of macros and no
        macro is enabled without an access.
    * - ``make power``
-     - Synthesizes the design with the stock flow, builds a harness that
-       traces the pins and the gated clocks, writes the waveform of the idle
-       stretch of ``idle`` and of 2,000 steady cycles of ``perf_fp16_d128``
-       (``+half_period=1250`` puts it in picoseconds at 400 MHz), and runs
-       OpenSTA ``report_power`` at the slow corner on both. The pins are
-       annotated from the waveform, the output of every clock-gate cell with
-       the measured activity of its gated clock, and OpenSTA propagates the
-       rest. It prints both dynamic powers, their ratio against the target of
-       at most 5%, and for each case the share of pins whose activity was
-       propagated or defaulted rather than annotated, by origin. It fails if
-       a clock-gate cell has no measured activity, if the ratio misses the
-       target or if any step cannot run.
+     - Needs the netlist of ``make synth``. A harness built with
+       ``--trace-saif`` records the toggle counts of every signal over the
+       idle stretch of ``idle`` and over 2,000 steady cycles of
+       ``perf_fp16_d128`` (``+half_period=1250`` puts the SAIF in picoseconds
+       at 400 MHz). The netlist is cut into parts of at most 400,000 cells
+       along its hierarchy, and OpenSTA runs ``report_power`` at the slow
+       corner on one part at a time, once for each instance of the part and
+       each case. Every net of a part whose name is a bit of the waveform
+       (register outputs, inputs, gated clocks) has its driver annotated with
+       that bit's toggles per cycle, and OpenSTA propagates the rest. It
+       prints, for every part and case, the dynamic power, the share of pins
+       annotated and the number of waveform bits matched, then both totals and
+       their ratio against the target of at most 5%. It fails if a part's run
+       or report section is missing or unparsed, if a waveform has no signals
+       under a part, or if the ratio misses the target.
+   * - ``lanes_fp32_d64`` (``dv/tb/tests_power.cpp``)
+     - FP32 rows of dimension 64, 24 bags of 40 rows, on both ports with
+       ``+lane_probe``. The lanes probe bound in each port counts the clock
+       edges of every lane group on the FMA, float and dequantize paths and
+       the steps of each group. It fails on an FMA lane edge with no step of
+       the group in its pipeline, on any dequantize edge, on a group without
+       steps or edges, and on more edges than a step's pipeline depth plus
+       one per step.
+   * - ``out_writer`` (``dv/unit/out_writer``)
+     - After the mixed run of four jobs, a sum job and a mean job of 12 bags
+       of dimension 100 each run alone. The divider clock must have no edge in
+       the sum job, and at least 15 edges per mean chunk in the mean job.
+       ``mk_out_writer_chk`` asserts in every test that the divider clock
+       enable is high exactly while a mean chunk is in the dividers, and that
+       a chunk that skips the dividers issues only with no mean chunk ahead.
+   * - ``power_ctrl`` (``dv/unit/power_ctrl``)
+     - Q-Channel accept and deny after ``qreqn`` falls, ``qactive``, and the
+       unit enables with their 16-cycle hold, checked against the
+       specification's rules, with resets in mid-traffic.
 
 Not covered yet
 ---------------
