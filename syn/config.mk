@@ -2,12 +2,22 @@ MK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 MK_MACROS := $(filter fake%,$(basename $(notdir $(shell cat $(MK_ROOT)/rtl/lib/asap7/models.f))))
 
 export PLATFORM = asap7
-export DESIGN_NAME ?= mk_emb
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(MK_ROOT)/,$(filter %.sv %.v,$(shell cat $(MK_ROOT)/rtl/mk_emb.f)))
+# A unit is laid out on its own because the whole block does not fit in this machine's memory.
+# Units with interface ports are laid out through a wrapper under syn/wrap that flattens them.
+UNIT ?= mk_emb
+MK_WRAPPED := mk_row_cache mk_ctl_axi mk_job_engine
+MK_WRAPPER := $(if $(filter $(UNIT),$(MK_WRAPPED)),$(UNIT)_flat)
+export DESIGN_NAME ?= $(if $(MK_WRAPPER),$(MK_WRAPPER),$(UNIT))
+export DESIGN_NICKNAME ?= $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(MK_ROOT)/,$(filter %.sv %.v,$(shell cat $(MK_ROOT)/rtl/mk_emb.f))) \
+	$(if $(MK_WRAPPER),$(MK_ROOT)/syn/wrap/$(MK_WRAPPER).sv)
 export VERILOG_DEFINES = -D MK_ASAP7
-export VERILOG_TOP_PARAMS ?=
+
+# two of the eight cache ways, which keeps every tag bank, data macro and the fill path
+MK_PARAMS_mk_row_cache := WAYS 2
+export VERILOG_TOP_PARAMS ?= $(MK_PARAMS_$(UNIT))
 export SDC_FILE = $(MK_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -47,9 +57,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
-export CORE_UTILIZATION ?= 40
+export POST_FINAL_REPORT_TCL = $(MK_ROOT)/syn/corners.tcl
+export CORE_UTILIZATION ?= $(if $(MK_UTILIZATION_$(UNIT)),$(MK_UTILIZATION_$(UNIT)),40)
+
+# At 40% the cache's 168 macros and their halos cover 61% of the core, and the macro placer
+# found no legal arrangement, so the cache gets a larger core.
+MK_UTILIZATION_mk_row_cache := 25
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # the machine is shared by several builds
-export NUM_CORES ?= 3
+export NUM_CORES ?= 4

@@ -10,8 +10,14 @@ SYN_FLOW_VALUE = $$($(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p')
 
 # yosys runs ABC on this many modules at once, and OpenROAD takes NUM_CORES from syn/config.mk
 export YOSYS_MAX_THREADS ?= 3
+export TMPDIR ?= /tmp
 
-.PHONY: synth timing pnr
+# The whole block does not fit in memory for layout, so make pnr lays out the units that carry
+# the timing risk, one after another. UNIT picks one of them.
+PNR_UNITS := mk_fp_fma mk_row_cache mk_fp_dequant mk_ctl_axi mk_job_engine
+PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+.PHONY: synth timing pnr pnr_report gate
 
 synth:
 	@mkdir -p $(abspath $(BUILD))
@@ -36,4 +42,20 @@ timing:
 	echo "timing: $$(( $$(date +%s) - start )) s"
 
 pnr:
-	$(SYN_FLOW)
+	@mkdir -p $(abspath $(BUILD))
+	@for unit in $(PNR_SELECTED); do \
+	  start=$$(date +%s); \
+	  echo "pnr $$unit: log in $(abspath $(BUILD))/pnr_$$unit.log"; \
+	  $(SYN_FLOW) UNIT=$$unit > $(abspath $(BUILD))/pnr_$$unit.log 2>&1 \
+	    || { tail -20 $(abspath $(BUILD))/pnr_$$unit.log; echo "pnr $$unit: flow failed"; }; \
+	  echo "pnr $$unit: $$(( $$(date +%s) - start )) s"; \
+	done
+	@python3 $(SYN_ROOT)/syn/pnr_report.py $(SYN_WORK) $(PNR_SELECTED)
+
+pnr_report:
+	@python3 $(SYN_ROOT)/syn/pnr_report.py $(SYN_WORK) $(PNR_SELECTED)
+
+# gate-level checks of each laid-out unit: its unit bench on the netlist, and reset from X
+gate:
+	@python3 $(SYN_ROOT)/syn/gate/gate.py --work $(SYN_WORK) --build $(abspath $(BUILD))/gate \
+	  $(PNR_SELECTED)

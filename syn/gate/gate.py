@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+FLOW_HOME = pathlib.Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+PLATFORM = FLOW_HOME / "platforms" / "asap7"
+CELL_LIBRARIES = ("AO_RVT_TT_nldm_211120.lib.gz", "INVBUF_RVT_TT_nldm_220122.lib.gz",
+                  "OA_RVT_TT_nldm_211120.lib.gz", "SEQ_RVT_TT_nldm_220123.lib",
+                  "SIMPLE_RVT_TT_nldm_211120.lib.gz")
+
+# unit bench and its extra verilator arguments; the cache is laid out with two ways
+BENCHES = {
+    "mk_fp_fma": ("fp_fma", []),
+    "mk_row_cache": ("row_cache", ["-GWAYS=2"]),
+    "mk_fp_dequant": ("fp_misc", []),
+    "mk_ctl_axi": ("ctl_axi", []),
+    "mk_job_engine": ("job_engine", []),
+}
+
+CONTROL = re.compile(r"(valid|ready|busy|outstanding|halted|completed|failed|full|active|aborted"
+                     r"|irq|qacceptn|qdeny|qactive|pready)$")
+RESET_CYCLES = 8
+CHECK_CYCLES = 32
+SEED = 1
+TIMEOUT = 3600
+
+
+def run(command, log, cwd=ROOT):
+    log.write("$ " + " ".join(str(part) for part in command) + "\n")
+    log.flush()
+    try:
+        result = subprocess.run([str(part) for part in command], cwd=cwd, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, errors="replace",
+                                timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        log.write(f"timed out after {TIMEOUT} s\n")
+        return False, ""
+    log.write(result.stdout)
+    return result.returncode == 0, result.stdout
+
+
+def macro_models():
+    files = [ROOT / line.strip() for line in (ROOT / "rtl/lib/asap7/models.f").read_text().split()]
+    return [path for path in files if path.name.startswith("fake")], files
+
+
+def ports(netlist, top):
+    text = netlist.read_text()
+    match = re.search(rf"^module {re.escape(top)}\b.*?^endmodule", text, re.M | re.S)
+    if match is None:
+        raise ValueError(f"no module {top} in {netlist}")
+    found = []
+    for direction, high, low, name in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;", match.group(0), re.M):
+        width = int(high) - int(low) + 1 if high else 1
+        found.append((direction, width, name))
+    return found
+
+
+def reset_bench(top, port_list, path):
+    names = {name for _, _, name in port_list}
+    has_reset = "rst_n" in names
+    checked = [(width, name) for direction, width, name in port_list
+               if direction == "output" and (CONTROL.search(name) or not has_reset)]
+    lines = ["`timescale 1ns / 1ps", "module mk_gate_reset_tb;", "  reg clk = 1'b0;",
+             "  reg rst_n = 1'b0;", "  integer errors = 0;", "  integer cycle;"]
+    for direction, width, name in port_list:
+        if name in ("clk", "rst_n"):
+            continue
+        kind = "reg" if direction == "input" else "wire"
+        value = f" = {width}'d0" if direction == "input" else ""
+        lines.append(f"  {kind} [{width - 1}:0] {name}{value};")
+    lines.append(f"  {top} u_netlist (")
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in port_list))
+    lines.append("  );")
+    lines.append("  always #1.25 clk = ~clk;")
+    lines.append("  task check;")
+    lines.append("    begin")
+    for width, name in checked:
+        lines.append(f"      if (^{name} === 1'bx) begin")
+        lines.append(f"        $display(\"X on {name} = %b at cycle %0d\", {name}, cycle);")
+        lines.append("        errors = errors + 1;")
+        lines.append("      end")
+    lines.append("    end")
+    lines.append("  endtask")
+    lines.append("  initial begin")
+    lines.append(f"    for (cycle = 0; cycle < {RESET_CYCLES}; cycle = cycle + 1) @(posedge clk);")
+    lines.append("    @(negedge clk);")
+    if has_reset:
+        lines.append("    check;")
+    lines.append("    rst_n = 1'b1;")
+    lines.append(f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin")
+    lines.append("      @(negedge clk);")
+    lines.append("      check;")
+    lines.append("    end")
+    mode = "control outputs" if has_reset else "outputs"
+    lines.append(f"    $display(\"{len(checked)} {mode} checked, %0d with X\", errors);")
+    lines.append(f"    if (errors == 0 && {len(checked)} > 0) $display(\"PASS\");")
+    lines.append("    else $display(\"FAIL\");")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("endmodule")
+    path.write_text("\n".join(lines) + "\n")
+    return len(checked)
+
+
+def reset_check(unit, top, netlist, folder, log):
+    bench = folder / "reset_tb.v"
+    port_list = ports(netlist, top)
+    reset_bench(top, port_list, bench)
+    cells = sorted((PLATFORM / "verilog" / "stdcell").glob("*RVT*.v"))
+    macros, _ = macro_models()
+    binary = folder / "reset.vvp"
+    built, _ = run(["iverilog", "-g2012", "-o", binary, "-s", "mk_gate_reset_tb", bench, netlist,
+                    *cells, PLATFORM / "verilog" / "stdcell" / "empty.v", *macros], log)
+    if not built:
+        return "FAIL", "icarus build failed"
+    ran, output = run(["vvp", "-n", binary], log)
+    lines = output.splitlines()
+    summary = next((line for line in lines if "checked" in line), "no summary")
+    return ("PASS" if ran and "PASS" in lines else "FAIL"), summary
+
+
+def flat_netlist(top, netlist, folder, log):
+    _, models = macro_models()
+    libraries = " ".join(str(PLATFORM / "lib" / "NLDM" / f"asap7sc7p5t_{name}")
+                         for name in CELL_LIBRARIES)
+    output = folder / "netlist_flat.v"
+
+    # the macros and the clock gate stay instances, because the liberty has no function for them
+    script = "; ".join([
+        "read_verilog -sv -lib " + " ".join(str(path) for path in models),
+        f"read_liberty -ignore_miss_func -ignore_redef {libraries}",
+        f"read_verilog {netlist}",
+        f"hierarchy -top {top}",
+        "setattr -mod -unset keep_hierarchy",
+        "flatten",
+        f"hierarchy -top {top}",
+        f"write_verilog -noattr {output}",
+    ])
+    built, _ = run(["yosys", "-q", "-p", script], log)
+    return output if built else None
+
+
+def unit_check(unit, top, netlist, folder, log):
+    name, extra = BENCHES[unit]
+    unit_dir = ROOT / "dv" / "unit" / name
+    flat = flat_netlist(top, netlist, folder, log)
+    if flat is None:
+        return "FAIL", "yosys flatten failed"
+
+    # the netlist replaces the unit, and its checker is left out
+    files = []
+    for line in (unit_dir / "files.f").read_text().split():
+        path = ROOT / line
+        if path.stem.endswith("_chk") or path.stem == unit:
+            continue
+        files.append(path)
+    if top != unit:
+        files.append(ROOT / "syn" / "gate" / f"{unit}.sv")
+    _, models = macro_models()
+    bench = unit_dir / f"tb_{name}.sv"
+    obj = folder / "obj"
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+               "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+               "+define+MK_NETLIST", "--top-module", bench.stem, "-Mdir", obj, "-o", f"V{bench.stem}",
+               *files, flat, *models, *extra, bench]
+    built, _ = run(command, log)
+    if built:
+        built, _ = run(["make", "-j2", "-C", obj, "-f", f"V{bench.stem}.mk", "OPT_FAST=-O1",
+                        "OPT_SLOW=-O0"], log)
+    if not built:
+        return "FAIL", "verilator build failed"
+    arguments = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}", f"+seed={SEED}"]
+    if (unit_dir / "gen.py").exists():
+        vectors = folder / "vectors"
+        made, _ = run(["python3", "gen.py", vectors], log, cwd=unit_dir)
+        if not made:
+            return "FAIL", "vector generation failed"
+        arguments.append(f"+vectors={vectors}")
+    ran, output = run([obj / f"V{bench.stem}", *arguments], log)
+    lines = output.splitlines()
+    passed = ran and "PASS" in lines
+    if passed:
+        summary = lines[lines.index("PASS") - 1] if lines.index("PASS") > 0 else "PASS"
+    else:
+        summary = next((line for line in lines if "Error" in line or "Fatal" in line), "no PASS")
+    return ("PASS" if passed else "FAIL"), summary
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", type=pathlib.Path, required=True, help="the flow's WORK_HOME")
+    parser.add_argument("--build", type=pathlib.Path, required=True)
+    parser.add_argument("--only", choices=("reset", "bench"))
+    parser.add_argument("units", nargs="+")
+    arguments = parser.parse_args()
+
+    failed = False
+    for unit in arguments.units:
+        if unit not in BENCHES:
+            print(f"{unit}: no gate-level bench")
+            failed = True
+            continue
+        top = f"{unit}_flat" if (ROOT / "syn" / "wrap" / f"{unit}_flat.sv").exists() else unit
+        netlist = arguments.work / "results" / "asap7" / unit / "base" / "6_final.v"
+        folder = arguments.build / unit
+        folder.mkdir(parents=True, exist_ok=True)
+        if not netlist.exists():
+            print(f"{unit}: no routed netlist {netlist}, run make pnr UNIT={unit}")
+            failed = True
+            continue
+        with open(folder / "gate.log", "w") as log:
+            checks = []
+            if arguments.only != "bench":
+                checks.append(("reset from X", reset_check))
+            if arguments.only != "reset":
+                checks.append((f"unit bench {BENCHES[unit][0]}", unit_check))
+            for label, check in checks:
+                status, detail = check(unit, top, netlist, folder, log)
+                failed = failed or status != "PASS"
+                print(f"{unit}: {label}: {status} ({detail})", flush=True)
+        print(f"{unit}: log in {folder / 'gate.log'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
