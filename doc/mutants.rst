@@ -282,7 +282,7 @@ pulse that the register block turns into the ``JOB_ERROR`` interrupt. The new
 minute each, builds included. M46 sets ``qacceptn`` in the same unreachable
 ``default`` branch as M13, and both are proved equivalent from reset, so M13
 no longer takes a waiver. M50 is killed by ``qchannel``. M49 survived it and
-takes the second waiver (see below).
+was waived, until its line changed (see below) and the row left the table.
 
 The unit rows of the third draw took these times per row, builds included, on
 the shared machine: ``row_cache`` 14 to 18 minutes, ``reduce`` 16 minutes,
@@ -389,15 +389,15 @@ take 10 seconds each.
      - 0
      - M22 equivalent
    * - ``mk_emb`` (top level)
-     - 2
+     - 1
      - 0
      - 1
-     - M49 waived
+     -
    * - All
-     - 30
+     - 29
      - 30
      - 55
-     - 3 equivalent, 2 waived
+     - 3 equivalent, 1 waived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -492,10 +492,6 @@ The rows of the third draw and the check that kills each:
      - ``fifo``
      - Write pointer wraps everywhere but at the last entry
      - Testbench check of ``pop_data`` against its queue model
-   * - M49
-     - ``mk_emb``
-     - Output writer woken only by drains of both ports
-     - Waived, the writer's busy flag holds the same valids
    * - M50
      - ``mk_emb``
      - Control manager clocked only with both the job engine and the streamer
@@ -554,11 +550,13 @@ since moved into ``mk_fp_normalize``, the normalize and round stage that
 ``mk_fp_dequant`` and ``mk_fp_fma`` share, so the row names the same line
 there. The mutant now reaches both units, and ``fp_misc`` still kills it.
 
-M49 wakes the output writer only when both ports offer a closed bag in the same
-cycle. The writer's busy flag, which the power controller ORs with the wake
-term, already holds both drain valids, so the enable cannot change and no test
-can see the mutant. An eqy proof would have to keep every output of
-``mk_emb``, because the enable clocks the whole writer, so the row is waived.
+M49 woke the output writer only when both ports offered a closed bag in the
+same cycle. The writer's busy flag, which the power controller ORs with the wake
+term, already held both drain valids, so the enable could not change and no
+test could see the mutant, and the row was waived. When empty bags were given
+their own path to the writer, the valid of that path joined the same wake
+term, so the drawn line no longer exists and the row left the table, as the
+drawing rules allow for a line that is gone.
 
 M13 and M46 set ``qdeny`` and ``qacceptn`` in the ``default`` branch of the
 Q-Channel state machine. The state register holds three states in two bits, is
