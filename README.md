@@ -197,10 +197,10 @@ testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
 ran on the netlists, and each left a reset from X with every control output
 known.
 
-A clean-clone `.ci/run` of this release's tests, with the mutant rows as they
-stood before their last two table fixes, took 47 minutes for the `test` step
-(2,802 s; lint 258 s, elab 269 s and the models 164 s ran beside it) on an
-8-core machine that was also running a layout.
+A clean-clone `.ci/run` of this release took 2,066 s (34 minutes) on an
+8-core machine with little else running: the models ended at 103 s, lint at
+159 s, elaboration at 180 s, the 59 mutants at 1,029 s and the tests, proof
+tasks and coverage check at 2,063 s, all in one make.
 
 ## Known issues
 
@@ -217,7 +217,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Power measured on slightly older RTL | See the note under the measured results. Only 1% to 15% of the leaf pins of a part (74% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Reorder-buffer proof | The `pending` and `reads` groups of `make formal` (each unwritten beat slot waiting in exactly one place, reservations, runs and lookup rows inside their regions) do not finish within the 840-second limit of a task, and the cover task reaches eight of ten points within it (all ten once in 15 minutes with yices). The checks group, which proves the customer's properties, is proved only under the undecided groups. The three tasks are listed in `dv/known_failures.txt`. |
 | `make formal` time | The proof takes more than the 15-minute aim on a loaded machine, because each task builds the model in the Yosys front end again. |
-| CI time | `make ci` took about 47 minutes on 8 cores, above the 40-minute aim and far above the customer's 30-minute aim for CI, while a layout ran beside it. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, the proof tasks run up to 14 minutes each and the 59 mutants rebuild their testbenches. A 2-core machine would take about four times as long, still within the 120-minute limit of CI but not measured. |
+| CI time | `make ci` took 34 minutes on 8 cores, within the 40-minute aim for this release but above the customer's 30-minute aim for CI, and an earlier run beside a layout took about 47 minutes. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 14-minute limit and the 59 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
