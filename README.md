@@ -223,5 +223,6 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
 | Reads of rows already in the reorder buffer after an abort | A row that holds a reorder-buffer entry when its job is aborted, and whose read waits for `arready` or a cache lookup, is still read, as the specification states. |
 | A non-mean bag behind a mean bag waits | A chunk that skips the dividers waits until no mean chunk is ahead, so a bag that follows a mean bag can wait up to 15 cycles. |
+| Empty-bag paths left in the ports | Empty bags now go from the index streamer to the output writer, so the empty-bag handling of the row address generator (`head_empty`, `discard_empty`) and the empty-bag queue of the reduction datapath are reached only by their unit testbenches, which still send empty bags. They were not removed in this release. |
 | Row errors on discarded rows | A row of an already aborted job is discarded without a log entry, as the specification states. |
 | Gated clocks in Verilator | With two chained clock gates in one lane group, Verilator 5.052 misordered a transfer in one earlier build. Lane groups keep one gate each. |
