@@ -17,6 +17,9 @@ rtl/if/mk_ring_if.sv
 rtl/if/mk_row_if.sv
 rtl/if/mk_step_if.sv
 rtl/if/mk_table_if.sv
+rtl/if/mk_close_if.sv
+rtl/if/mk_row_drain_if.sv
+rtl/if/mk_update_status_if.sv
 rtl/lib/mk_clock_gate.sv
 rtl/lib/mk_ram_1r1w.sv
 rtl/lib/mk_ram_1rw.sv

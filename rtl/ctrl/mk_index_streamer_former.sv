@@ -159,7 +159,8 @@ module mk_index_streamer_former
             slot: job_slot,
             number: sequence_number,
             count: count_value,
-            output_address: sequence_address
+            output_address: sequence_address,
+            stream_end: 1'b0
         };
       end
     end
@@ -177,7 +178,8 @@ module mk_index_streamer_former
           slot: job_slot,
           number: sequence_number,
           count: '0,
-          output_address: sequence_address
+          output_address: sequence_address,
+          stream_end: 1'b0
       };
     end
   end

@@ -16,6 +16,8 @@ interface mk_job_event_if;
   logic [JOB_SLOTS-1:0] stream_done;
   logic [JOB_SLOTS-1:0] offset_error;
   logic [JOB_SLOTS-1:0] array_error;
+  // a port has taken a scatter-add job's end of stream and has nothing of it in flight
+  logic [JOB_SLOTS-1:0] port_done;
 
   modport source(
       output bags_sent,
@@ -27,7 +29,8 @@ interface mk_job_event_if;
       output write_error,
       output stream_done,
       output offset_error,
-      output array_error
+      output array_error,
+      output port_done
   );
 
   modport sink(
@@ -40,7 +43,8 @@ interface mk_job_event_if;
       input write_error,
       input stream_done,
       input offset_error,
-      input array_error
+      input array_error,
+      input port_done
   );
 
 endinterface

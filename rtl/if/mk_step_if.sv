@@ -15,6 +15,10 @@ interface mk_step_if;
   logic bag_end;
   logic discard;
 
+  // scatter-add steps: entry kind, destination and gradient words, read error of the entry
+  scatter_tag_t scatter;
+  logic error;
+
   modport source(
       output valid,
       input ready,
@@ -27,7 +31,9 @@ interface mk_step_if;
       output first_row,
       output row_end,
       output bag_end,
-      output discard
+      output discard,
+      output scatter,
+      output error
   );
 
   modport sink(
@@ -42,7 +48,9 @@ interface mk_step_if;
       input first_row,
       input row_end,
       input bag_end,
-      input discard
+      input discard,
+      input scatter,
+      input error
   );
 
 endinterface

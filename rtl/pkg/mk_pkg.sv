@@ -92,6 +92,34 @@ package mk_pkg;
   typedef logic [CACHE_WAY_WIDTH-1:0] cache_way_t;
   typedef logic [CACHE_CONTEXT_WIDTH-1:0] cache_context_t;
 
+  // scatter-add: update table, gradient buffer and row writer
+  localparam int unsigned DESTINATIONS = 64;
+  localparam int unsigned DESTINATION_WIDTH = $clog2(DESTINATIONS);
+  localparam int unsigned CLOSING_ROWS = 64;
+  localparam int unsigned CLOSING_WIDTH = $clog2(CLOSING_ROWS);
+  localparam int unsigned GRADIENT_WORDS = 64;
+  localparam int unsigned GRADIENT_WORD_WIDTH = $clog2(GRADIENT_WORDS);
+  localparam int unsigned ROW_WRITE_IDS = 16;
+
+  typedef logic [DESTINATION_WIDTH-1:0] destination_t;
+  typedef logic [CLOSING_WIDTH-1:0] closing_t;
+  typedef logic [GRADIENT_WORD_WIDTH-1:0] gradient_word_t;
+
+  // reorder-buffer entry kinds; a join carries no beats and travels as a zero row
+  typedef enum logic [1:0] {
+    ENTRY_GATHER = 2'd0,
+    ENTRY_GRADIENT = 2'd1,
+    ENTRY_OPEN = 2'd2,
+    ENTRY_JOIN = 2'd3
+  } entry_kind_e;
+
+  // scatter fields carried from the update table to the reduction datapath
+  typedef struct packed {
+    entry_kind_e kind;
+    destination_t destination;
+    gradient_word_t gradient;
+  } scatter_tag_t;
+
   // row formats
   typedef enum logic [2:0] {
     FORMAT_FP32 = 3'd0,
@@ -152,6 +180,7 @@ package mk_pkg;
   localparam int unsigned JOB_CONTROL_INDEX64_BIT = 20;
   localparam int unsigned JOB_CONTROL_RANGE_BIT = 21;
   localparam int unsigned JOB_CONTROL_IRQ_BIT = 22;
+  localparam int unsigned JOB_CONTROL_SCATTER_BIT = 23;
 
   // job as held in a job slot
   typedef struct packed {
@@ -162,6 +191,7 @@ package mk_pkg;
     logic index64;
     range_rule_e range_rule;
     logic irq_on_completion;
+    logic scatter;
     logic [BAG_NUMBER_WIDTH-1:0] bags;
     address_t index_base;
     address_t offset_base;
@@ -275,6 +305,8 @@ package mk_pkg;
   localparam logic [15:0] REG_COUNT_STALLS_LO = 16'h00A8;
   localparam logic [15:0] REG_COUNT_STALLS_HI = 16'h00AC;
   localparam logic [15:0] REG_COUNT_CLEAR = 16'h00B0;
+  localparam logic [15:0] REG_COUNT_ROWS_WRITTEN_LO = 16'h00B8;
+  localparam logic [15:0] REG_COUNT_ROWS_WRITTEN_HI = 16'h00BC;
   localparam logic [15:0] REG_CACHE_CONTROL = 16'h00C0;
   localparam logic [15:0] REG_CACHE_STATUS = 16'h00C4;
   localparam logic [15:0] REG_CACHE_INVALIDATE = 16'h00C8;
@@ -332,6 +364,7 @@ package mk_pkg;
     logic [BAG_NUMBER_WIDTH-1:0] number;
     bag_count_t count;
     address_t output_address;
+    logic stream_end;
   } bag_header_t;
 
   // index record from the index streamer to a port
@@ -367,6 +400,7 @@ package mk_pkg;
     logic cacheable;
     logic leader_valid;
     rob_entry_t leader;
+    scatter_tag_t scatter;
   } row_request_t;
 
   // row information travelling with released beats
@@ -384,6 +418,7 @@ package mk_pkg;
     logic discard;
     logic error;
     logic [63:0] tail;
+    scatter_tag_t scatter;
   } row_info_t;
 
   // closed bag from a port to the output writer
@@ -395,6 +430,30 @@ package mk_pkg;
     logic [4:0] words;
     logic empty;
   } drain_bag_t;
+
+  // closed destination from the update table to the reduction datapath
+  typedef struct packed {
+    slot_t slot;
+    destination_t destination;
+    closing_t closing;
+    acc_word_t base;
+    logic [4:0] words;
+    address_t address;
+  } close_request_t;
+
+  // closed row from the reduction datapath to the row writer, followed by its words
+  typedef struct packed {
+    slot_t slot;
+    closing_t closing;
+    address_t address;
+    logic [4:0] words;
+    logic failed;
+  } row_drain_t;
+
+  // the port of a row in a scatter-add job: parity of the index
+  function automatic logic row_port(logic [INDEX_WIDTH-1:0] index);
+    return ^index;
+  endfunction
 
   function automatic logic [4:0] bag_words(dim_t dim);
     return 5'((dim + dim_t'(LANES - 1)) >> $clog2(LANES));

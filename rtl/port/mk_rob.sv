@@ -41,6 +41,7 @@ module mk_rob #(
     logic [31:0] weight;
     logic zero;
     logic marker;
+    scatter_tag_t scatter;
   } entry_info_t;
 
   localparam int unsigned INFO_WIDTH = $bits(entry_info_t);
@@ -148,7 +149,8 @@ module mk_rob #(
           format: request.format,
           weight: request.weight,
           zero: no_beats && !request.marker,
-          marker: request.marker
+          marker: request.marker,
+          scatter: request.scatter
       };
 
   assign tail_start = request.bytes - (request.format == FORMAT_INT4 ? row_bytes_t'(4) : row_bytes_t'(8));
@@ -496,7 +498,8 @@ module mk_rob #(
           marker: info_read_data.marker,
           discard: row_discard,
           error: row_error,
-          tail: tail_read_data
+          tail: tail_read_data,
+          scatter: info_read_data.scatter
       };
 
   // output fifo

@@ -32,6 +32,24 @@ module mk_emb
     input  logic                      m0_rlast,
     input  logic                      m0_rvalid,
     output logic                      m0_rready,
+    output axi_id_t                   m0_awid,
+    output address_t                  m0_awaddr,
+    output logic    [            7:0] m0_awlen,
+    output logic    [            2:0] m0_awsize,
+    output logic    [            1:0] m0_awburst,
+    output logic    [            3:0] m0_awcache,
+    output logic    [            2:0] m0_awprot,
+    output logic                      m0_awvalid,
+    input  logic                      m0_awready,
+    output logic    [ROW_DATA_WIDTH-1:0] m0_wdata,
+    output logic    [ROW_BEAT_BYTES-1:0] m0_wstrb,
+    output logic                      m0_wlast,
+    output logic                      m0_wvalid,
+    input  logic                      m0_wready,
+    input  axi_id_t                   m0_bid,
+    input  logic    [            1:0] m0_bresp,
+    input  logic                      m0_bvalid,
+    output logic                      m0_bready,
 
     // row manager 1
     output axi_id_t                   m1_arid,
@@ -49,6 +67,24 @@ module mk_emb
     input  logic                      m1_rlast,
     input  logic                      m1_rvalid,
     output logic                      m1_rready,
+    output axi_id_t                   m1_awid,
+    output address_t                  m1_awaddr,
+    output logic    [            7:0] m1_awlen,
+    output logic    [            2:0] m1_awsize,
+    output logic    [            1:0] m1_awburst,
+    output logic    [            3:0] m1_awcache,
+    output logic    [            2:0] m1_awprot,
+    output logic                      m1_awvalid,
+    input  logic                      m1_awready,
+    output logic    [ROW_DATA_WIDTH-1:0] m1_wdata,
+    output logic    [ROW_BEAT_BYTES-1:0] m1_wstrb,
+    output logic                      m1_wlast,
+    output logic                      m1_wvalid,
+    input  logic                      m1_wready,
+    input  axi_id_t                   m1_bid,
+    input  logic    [            1:0] m1_bresp,
+    input  logic                      m1_bvalid,
+    output logic                      m1_bready,
 
     // control manager
     output axi_id_t                     mc_awid,
@@ -121,6 +157,8 @@ module mk_emb
   mk_drain_if drain1 ();
   mk_axi_read_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_read0 ();
   mk_axi_read_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_read1 ();
+  mk_axi_write_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_write0 ();
+  mk_axi_write_if #(.DATA_WIDTH(ROW_DATA_WIDTH)) row_write1 ();
   mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) descriptor_read ();
   mk_axi_read_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) array_read ();
   mk_axi_write_if #(.DATA_WIDTH(CTL_DATA_WIDTH)) completion_write ();
@@ -425,6 +463,44 @@ module mk_emb
   assign row_read1.rlast = m1_rlast;
   assign row_read1.rvalid = m1_rvalid;
   assign m1_rready = row_read1.rready;
+
+  assign m0_awid = row_write0.awid;
+  assign m0_awaddr = row_write0.awaddr;
+  assign m0_awlen = row_write0.awlen;
+  assign m0_awsize = row_write0.awsize;
+  assign m0_awburst = row_write0.awburst;
+  assign m0_awcache = 4'b0011;
+  assign m0_awprot = 3'b000;
+  assign m0_awvalid = row_write0.awvalid;
+  assign row_write0.awready = m0_awready;
+  assign m0_wdata = row_write0.wdata;
+  assign m0_wstrb = row_write0.wstrb;
+  assign m0_wlast = row_write0.wlast;
+  assign m0_wvalid = row_write0.wvalid;
+  assign row_write0.wready = m0_wready;
+  assign row_write0.bid = m0_bid;
+  assign row_write0.bresp = m0_bresp;
+  assign row_write0.bvalid = m0_bvalid;
+  assign m0_bready = row_write0.bready;
+
+  assign m1_awid = row_write1.awid;
+  assign m1_awaddr = row_write1.awaddr;
+  assign m1_awlen = row_write1.awlen;
+  assign m1_awsize = row_write1.awsize;
+  assign m1_awburst = row_write1.awburst;
+  assign m1_awcache = 4'b0011;
+  assign m1_awprot = 3'b000;
+  assign m1_awvalid = row_write1.awvalid;
+  assign row_write1.awready = m1_awready;
+  assign m1_wdata = row_write1.wdata;
+  assign m1_wstrb = row_write1.wstrb;
+  assign m1_wlast = row_write1.wlast;
+  assign m1_wvalid = row_write1.wvalid;
+  assign row_write1.wready = m1_wready;
+  assign row_write1.bid = m1_bid;
+  assign row_write1.bresp = m1_bresp;
+  assign row_write1.bvalid = m1_bvalid;
+  assign m1_bready = row_write1.bready;
 
   assign mc_arid = ctl_read.arid;
   assign mc_araddr = ctl_read.araddr;
