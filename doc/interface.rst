@@ -6,7 +6,10 @@ ring in memory and rings a doorbell. For each job the block reads an offset arra
 that splits an index array into bags, gathers the table row named by every index
 over two 512-bit AXI4 read managers, reduces each bag into FP32 and writes one
 pooled vector per bag. A completion record is written to a second ring once
-every output write of the job has its response.
+every output write of the job has its response. A scatter-add job runs the
+same arrays backwards: it adds a scaled gradient vector per bag into every
+table row that the bag names and writes the rows back in place over write
+channels of the two row managers.
 
 This document specifies everything that is seen at the ports and registers. It
 is the reference for the testbench and the transaction-level model. Where the
@@ -79,6 +82,14 @@ Ports
      - see below
      - Row managers 0 and 1, AXI4 read data channel: ``rid`` (4), ``rdata``
        (512), ``rresp`` (2), ``rlast``, ``rvalid``, ``rready``.
+   * - ``m0_aw*``, ``m0_w*``, ``m0_b*``, ``m1_aw*``, ``m1_w*``, ``m1_b*``
+     - out/in
+     - see below
+     - Row managers 0 and 1, AXI4 write channels, used by scatter-add jobs
+       only: ``awid`` (4), ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3),
+       ``awburst`` (2), ``awcache`` (4), ``awprot`` (3), ``awvalid``,
+       ``awready``, ``wdata`` (512), ``wstrb`` (64), ``wlast``, ``wvalid``,
+       ``wready``, ``bid`` (4), ``bresp`` (2), ``bvalid``, ``bready``.
    * - ``mc_aw*``, ``mc_w*``, ``mc_b*``
      - out/in
      - see below
@@ -115,7 +126,7 @@ always accepts every response it has asked for.
 Row managers
 ~~~~~~~~~~~~
 
-Each row manager reads table rows for one gather port. A row is read as the
+Each row manager reads table rows for one port. A row is read as the
 64-byte beats that hold it (``arsize`` = 6, ``araddr`` 64-byte aligned, at most
 65 beats a row), split into bursts at 4 KB boundaries. When the cache serves
 the row's table, the row's missed beats are read in bursts of at most 16
@@ -129,6 +140,24 @@ cycle at a time while its beat buffer write port serves cache hit data, and for
 as long as the cache's fill queue of the port is full. Fills yield only to hit
 reads, and hits stop once the port's reorder buffer waits on the held
 response, so ``rready`` always rises again.
+
+In a scatter-add job a row manager also reads gradient vectors, each as the
+beats that hold it, and its reads are never served by the cache, so they
+follow the first rule above. It writes rows on its write channels:
+
+* A row is written as the 64-byte beats that hold it (``awsize`` = 6,
+  ``awaddr`` 64-byte aligned), with ``wstrb`` set for exactly the row's bytes
+  (row address to row address + row size - 1), split into bursts at 4 KB
+  boundaries, so a row takes one or two bursts of at most 64 beats.
+* Every burst of one row uses one ID (0 to 15). Responses of different IDs
+  may return in any order. Responses of one ID return in request order.
+* W beats follow the order of their bursts' AW handshakes. The first W beat
+  of a burst is never sent before the cycle of that burst's AW handshake.
+* Up to 64 rows can have writes outstanding on each manager.
+* ``bready`` is high whenever the block is out of reset.
+* A row is never written twice at once, and no row is read between the start
+  of its write and its last write response. Rows that share a beat, of one
+  port or of both, are written with disjoint strobes.
 
 Control manager
 ~~~~~~~~~~~~~~~
@@ -394,7 +423,8 @@ no effect. ``pstrb`` selects the bytes written.
      - ``COUNT_BYTES_LO``/``HI``
      - RO
      - Row bytes read from memory, 64 for every R beat received on either
-       row manager, error responses included (64-bit, ``HI`` at 0x0094).
+       row manager, error responses and gradient reads included (64-bit,
+       ``HI`` at 0x0094).
    * - 0x0098
      - ``COUNT_HITS_LO``/``HI``
      - RO
@@ -413,7 +443,13 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x00B0
      - ``COUNT_CLEAR``
      - WO
-     - Writing 1 to bit 0 clears the four counters.
+     - Writing 1 to bit 0 clears the five counters.
+   * - 0x00B8
+     - ``COUNT_ROWS_WRITTEN_LO``/``HI``
+     - RO
+     - Rows written by scatter-add jobs on either row manager, one per row
+       whose last write response has arrived, error responses included
+       (64-bit, ``HI`` at 0x00BC).
    * - 0x00C0
      - ``CACHE_CONTROL``
      - RW
@@ -570,7 +606,8 @@ A job descriptor is 64 bytes.
      - Bits [9:0] table, [17:16] pooling (0 sum, 1 weighted sum, 2 mean, 3
        max), [19:18] output format (0 FP32, 1 FP16, 2 BF16), [20] 64-bit
        indices, [21] range rule (0 zero and flag, 1 abort job), [22] ``IRQ``
-       on completion. Other bits must be zero.
+       on completion, [23] operation (0 gather, 1 scatter-add). Other bits
+       must be zero.
    * - 0x04
      - ``BAGS``
      - Number of bags.
@@ -585,10 +622,12 @@ A job descriptor is 64 bytes.
      - Weight array address, read in weighted-sum mode only.
    * - 0x20
      - ``OUTPUT_BASE``
-     - Address of the first output vector.
+     - Address of the first output vector (scatter-add: the first gradient
+       vector).
    * - 0x28
      - ``OUTPUT_STRIDE``
-     - Bytes from one output vector to the next.
+     - Bytes from one output vector to the next (scatter-add: gradient
+       vectors).
    * - 0x2C
      - ``TAG``
      - Copied to the completion record.
@@ -610,7 +649,8 @@ below without reading any array, when any check fails:
    * - 1 dim
      - The table's dimension is 8 to 1,024.
    * - 2 format
-     - The table's format is 0 to 4.
+     - The table's format is 0 to 4, and FP32, FP16 or BF16 in a scatter-add
+       job.
    * - 3 align
      - Table base and pitch are multiples of 4, the pitch is at least the row
        size, the index and offset bases are multiples of the index width, the
@@ -621,7 +661,8 @@ below without reading any array, when any check fails:
      - Bits [63:48] of every address field are zero, and base + rows x pitch
        is below 2^48.
    * - 5 mode
-     - The output format is 0 to 2 and the reserved control bits are zero.
+     - The output format is 0 to 2, the reserved control bits are zero, and
+       a scatter-add job does not use max pooling.
 
 A valid job of zero bags reads nothing and completes with status OK. The checks come first, so an invalid job of zero bags completes with status INVALID.
 
@@ -685,7 +726,7 @@ subnormal results kept.
 For a check against float64 arithmetic, the FP32 sum of *n* terms
 *t_i* = *w_i* x *v_i* differs from the exact sum by at most
 (*n* + 1) x 2^-24 x Σ|*t_i*| + *n* x 2^-149, the dequantized element adds
-2^-24 x |*w* x *v*| to each term's error, and a 16-bit output adds half a unit
+2^-24 x abs(*w* x *v*) to each term's error, and a 16-bit output adds half a unit
 in its last place.
 
 Errors and aborts
@@ -811,7 +852,8 @@ A completion record is 32 bytes.
    * - 0x10
      - ``BAGS_WRITTEN``
      - Bags whose output vector was written, including bags whose write got an
-       error response.
+       error response. For a scatter-add job, the job's bag count when the
+       status is OK, OK_FLAGGED or WRITE_ERROR, and 0 otherwise.
    * - 0x14
      - 
      - Zero.
@@ -848,7 +890,8 @@ A completion record is 32 bytes.
      - Invalid descriptor.
    * - 8
      - WRITE_ERROR
-     - Error response on an output write.
+     - Error response on an output write or, in a scatter-add job, on a row
+       write.
 
 Error log
 ---------
@@ -868,7 +911,7 @@ different units in one cycle are logged in an unspecified order.
      - The index
    * - 2
      - Row read error
-     - The row address
+     - The row address, or the gradient vector's address
    * - 3
      - Offset error
      - The bag number
@@ -879,8 +922,8 @@ different units in one cycle are logged in an unspecified order.
      - Invalid descriptor
      - The cause bits
    * - 6
-     - Output write error
-     - The output address of the burst
+     - Output or row write error
+     - The output address of the burst, or the row address
    * - 7
      - Job aborted
      - The status
@@ -890,8 +933,144 @@ different units in one cycle are logged in an unspecified order.
 
 Sources: 0 job engine, 1 index streamer, 2 port 0, 3 port 1, 4 output writer.
 Codes 1, 3 and 4 come from the index streamer, code 2 from the port that read
-the row, code 6 from the output writer, and codes 5, 7 and 8 from the job
-engine.
+the row or gradient, code 6 from the output writer or, for a row write, from
+the port that wrote the row, and codes 5, 7 and 8 from the job engine.
+
+Scatter-add jobs
+----------------
+
+A scatter-add job (``CONTROL`` bit 23 set) is the backward pass of a sum,
+weighted-sum or mean pooling. It reads the offset, index and weight arrays
+exactly as a gather job does and forms the same bags. Instead of writing an
+output vector per bag, it reads a gradient vector *g_b* per bag from
+``OUTPUT_BASE`` + *b* x ``OUTPUT_STRIDE`` (dim elements in the format of
+``CONTROL[19:18]``: FP32, FP16 or BF16) and adds it, scaled, into every table
+row that the bag names. The table is updated in place in memory. Only FP32,
+FP16 and BF16 tables can be updated, and max pooling has no scatter-add, so
+either makes the descriptor invalid (cause bits 2 and 5).
+
+Arithmetic
+~~~~~~~~~~
+
+For every index *p* of the job in index order, with row *r*, bag *b* and
+coefficient *c*, every element *e* below dim becomes
+
+``row_r[e] = narrow(fma(c, widen(g_b[e]), widen(row_r[e])))``
+
+where ``widen`` is the exact widening of the gradient or table format to FP32,
+``fma`` is the FP32 fused multiply-add of the arithmetic section, and
+``narrow`` is the output conversion to the table's format (nearest even,
+overflow to infinity, subnormals kept, canonical NaN). For an FP32 table
+``narrow`` does nothing. The coefficient is 1.0 for sum, the FP32 weight of
+index *p* for weighted sum, and for mean the FP32 quotient 1.0 / *n_b*
+rounded once, where *n_b* is the bag's index count including out-of-range
+indices. Every update starts from the value left by the previous update of
+the same row, so the final table depends only on the arrays and the initial
+table, never on memory timing or on how the block groups updates. An empty
+bag changes nothing. A row named by no index is not written.
+
+An out-of-range index under the zero rule updates nothing and is flagged and
+logged as in a gather job. Under the abort rule it aborts the job with status
+INDEX_ERROR.
+
+For a check against float64 arithmetic, let *x_0* be a row element's initial
+value and *t_i* = *c_i* x *g_i* its *k* terms in float64 (exact, because
+*c_i* and *g_i* are FP32 values). The final element differs from
+*x_0* + Σ *t_i* by at most
+``(k + 1) * (2^-24 + u) * (abs(x_0) + sum(abs(t_i))) + k * (2^-149 + h)``, where *u* is 0 for FP32, 2^-11 for FP16 and 2^-8 for
+BF16 tables and *h* is 0 for FP32, 2^-25 for FP16 and 2^-134 for BF16 tables,
+as long as no partial result overflows.
+
+Ports and ordering
+~~~~~~~~~~~~~~~~~~
+
+Each row belongs to one port for the whole job: row index *i* is handled by
+port *i*\ [0] ^ *i*\ [1] ^ ... ^ *i*\ [63], the parity of the index value, and
+read and written only over that port's row manager. A port that has at least
+one index of bag *b* reads *g_b* once over its own row manager, so a bag
+whose indices fall on both ports has its gradient read by both. Gradient and
+row reads of a scatter-add job are never looked up in the cache, never fill
+it and never coalesce.
+
+A port applies the updates of its rows in index order. A row that recurs
+while it is held in the port is updated there without another read. The port
+writes a row back when it needs the space for another row and at the end of
+the job, so a row may be read and written more than once in one job. A row
+that is being written back is not read again until its last write response
+has arrived, so the next read returns the value just written. How often a row
+is read and written depends on timing and is not part of the result.
+
+Isolation and the cache
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A scatter-add job runs alone. The block starts it only when no other job holds
+a job slot, and starts no other job until its completion record is queued.
+Descriptors behind it may be fetched and checked meanwhile. In the cycle it
+starts, the cache and both coalescing windows are invalidated as by a
+``CACHE_INVALIDATE`` write, so later gather jobs read the updated rows
+whatever ``CACHE_ENABLE``, the way mask or the table's cacheable bit say
+during or after the job. Writes to ``CACHE_CONTROL`` and ``CACHE_INVALIDATE``
+during a scatter-add job take effect as usual and change none of its results.
+
+Updates are atomic per row against the block's own traffic only. Software
+must not read or write the table, the arrays or the gradient vectors with
+another agent while the job runs.
+
+Errors and aborts
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Zero rule
+     - Abort rule
+   * - SLVERR or DECERR on a read of row *r*
+     - Every index that the port applied to *r* while that read's data was
+       held (the index that caused the read and those that recurred before
+       the row was written back) updates nothing and is flagged. The row is
+       not written. The read is logged (code 2, row address).
+     - Job aborted, status READ_ERROR, logged.
+   * - SLVERR or DECERR on a read of *g_b*
+     - Every index of bag *b* on that port updates nothing and is flagged.
+       Logged (code 2, gradient address).
+     - Job aborted, status READ_ERROR, logged.
+   * - SLVERR or DECERR on a row write
+     - The job continues and ends with status WRITE_ERROR, logged (code 6,
+       row address). The row's contents in memory are then undefined.
+     - Same.
+
+An index affected by both a row and a gradient error is flagged once. Every
+failed read adds one log entry, and since the number of reads of a row depends
+on timing, so does the number of entries. If every read of a row fails, every
+index of that row is flagged and the row is unchanged, whatever the timing.
+
+An abort of a scatter-add job, by software or by the abort rule, stops new
+reads and new row writes. Rows held in the ports are dropped without being
+written. Reads already issued complete and their data is discarded. Row writes
+already started complete: once the first burst of a row has been issued, the
+rest of that row is written too, even after the abort. This is the one
+exception to the rule that an aborted job issues no new write, and it applies
+to a row split at 4 KB. The completion record is written once neither port
+has a read or a write of the job outstanding. After an aborted job every row
+holds the value it had after some prefix of its own updates in index order
+(possibly none, possibly all of them), never a partly written row.
+
+Completion and counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A scatter-add job commits only after every row write of the job has its
+write response. ``FLAGGED_ROWS`` counts the flagged indices, ``BAGS_WRITTEN``
+is the job's bag count for the statuses OK, OK_FLAGGED and WRITE_ERROR and 0
+otherwise. ``COUNT_ROWS_WRITTEN`` counts the rows written, and
+``COUNT_BYTES`` includes the gradient and row reads. A valid scatter-add job
+of zero bags reads nothing and completes with status OK.
+
+The Q-Channel condition covers the row managers' write channels like every
+other channel, so a request is denied while a row write is outstanding. A
+reset in the middle of a scatter-add job follows the reset rules above: the
+job ends without a record, row writes in flight are abandoned with the AXI
+subordinates' reset, and the table's contents are undefined.
 
 Hot-row cache and coalescing
 ----------------------------
@@ -982,3 +1161,17 @@ Ordering between requests
    * - Memory written by another agent during a job
      - Rows and arrays may be read at any time between the doorbell and the
        completion. Results are then undefined.
+   * - Two indices of one row in a scatter-add job
+     - Applied in index order by the row's port. The second joins the row while
+       it is held, or waits for the row's write-back to be answered and reads
+       it again.
+   * - A row's write-back and a later index of the same row
+     - The row is not read until the write-back's last response, then read
+       again with the written value.
+   * - Two rows in one beat, on one port or on both
+     - Each row's write strobes cover only its own bytes, so the order of the
+       writes is free. A read of the beat may see the other row in any state,
+       and those bytes are not used.
+   * - A scatter-add job and a gather job on the same table
+     - They never overlap. The gather job sees the table before or after the
+       whole scatter-add job, in ring order.
