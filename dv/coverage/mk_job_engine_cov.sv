@@ -17,6 +17,8 @@ module mk_job_engine_cov
     input logic [JOB_SLOTS-1:0] slot_room,
     input job_t slot_job[JOB_SLOTS],
     input logic check_result_valid,
+    input logic check_scatter,
+    input logic scatter_running,
     input logic [INVALID_CAUSES-1:0] check_cause,
     input logic halted,
     input logic read_error,
@@ -59,6 +61,18 @@ module mk_job_engine_cov
 
   c_descriptor_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) read_error);
+
+  // scatter-add isolation
+  c_scatter_waits_for_slots :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      check_result_valid && check_scatter && check_cause == '0 && slot_active != '0);
+
+  c_job_waits_behind_scatter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      check_result_valid && check_cause == '0 && scatter_running);
+
+  c_scatter_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) scatter_running && slot_aborted != '0);
 
   // output vectors of two running jobs that overlap
   logic [63:0] output_start[JOB_SLOTS];
@@ -106,8 +120,10 @@ bind mk_job_engine mk_job_engine_cov u_mk_job_engine_cov (
     .slot_room(slot_room),
     .slot_job(slot_job),
     .check_result_valid(check_result_valid),
+    .check_scatter(check_job.scatter),
+    .scatter_running(scatter_running),
     .check_cause(check_cause),
     .halted(halted),
     .read_error(read_error),
-    .response_error(response_error)
+    .response_error(completion.response_error)
 );

@@ -17,6 +17,7 @@ module mk_job_engine
     mk_axi_write_if.manager completion_write,
     mk_log_if.source        log,
 
+    output logic cache_invalidate,
     output logic outstanding,
     output logic busy
 );
@@ -25,7 +26,6 @@ module mk_job_engine
   localparam int unsigned WINDOW_WIDTH = $clog2(WINDOW);
   localparam int unsigned DESCRIPTOR_WORDS = JOB_WORD_TAG + 1;
   localparam int unsigned BEAT_WORDS = CTL_BEAT_BYTES / 4;
-  localparam int unsigned MAX_COMPLETION_WRITES = 4;
   localparam int unsigned HELD_WIDTH = $clog2(HELD_ABORTS);
 
   typedef enum logic [1:0] {
@@ -69,7 +69,6 @@ module mk_job_engine
   logic [15:0] complete_mask;
   logic [32:0] complete_size;
   logic [WINDOW_WIDTH:0] window_count;
-  logic [32:0] retire_distance;
 
   entry_t window[WINDOW];
   logic [WINDOW_WIDTH-1:0] fetch_index;
@@ -140,6 +139,9 @@ module mk_job_engine
   status_e slot_status[JOB_SLOTS];
   logic [JOB_SLOTS-1:0][31:0] slot_flagged;
   logic [JOB_SLOTS-1:0][31:0] slot_written;
+  logic [JOB_SLOTS-1:0] slot_scatter;
+  logic scatter_running;
+  logic start_allowed;
 
   // aborts
   logic abort_eval;
@@ -153,32 +155,16 @@ module mk_job_engine
   logic abort_posted;
   logic abort_mark_entry;
 
-  // completion writes
+  // completion records
+  logic retire_done;
+  address_t head_address;
   logic retire_write;
   logic retire_drop;
-  logic awvalid;
-  logic wvalid;
-  address_t awaddr;
-  completion_t record;
-  logic [2:0] writes_outstanding;
-  logic [1:0] response_write_pointer;
-  logic [1:0] response_read_pointer;
-  logic [1:0] response_flags[MAX_COMPLETION_WRITES];
-  logic response_accept;
-  logic response_error;
+  logic completion_outstanding;
+  logic log_busy;
   logic job_completed;
   logic job_failed;
   logic queue_halted;
-
-  // log
-  logic ring_log_valid;
-  log_entry_t ring_log;
-  logic retire_log_valid;
-  log_entry_t retire_log;
-  logic log_valid;
-  log_entry_t log_entry;
-  logic log_pending_valid;
-  log_entry_t log_pending;
 
   // ring sizes
   assign submit_mask = 16'((17'(1) << ring.submit_log2_size) - 1'b1);
@@ -428,7 +414,7 @@ module mk_job_engine
       end else if (stage == STAGE_CHECK && check_result_valid) begin
         if (halted || window[check_index].marked || check_cause != '0 || check_job.bags == '0) begin
           stage_record = 1'b1;
-        end else if (slot_free != '0) begin
+        end else if (slot_free != '0 && start_allowed) begin
           stage_start_job = 1'b1;
         end
       end
@@ -436,6 +422,19 @@ module mk_job_engine
   end
 
   assign check_accept = stage == STAGE_CHECK && (stage_record || stage_start_job);
+
+  // a scatter-add job runs alone, and no job starts behind it until its record is queued
+  assign scatter_running = (slot_active & slot_scatter) != '0;
+  assign start_allowed = !scatter_running && (!check_job.scatter || slot_active == '0);
+
+  // its start invalidates the cache and both coalescing windows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cache_invalidate <= 1'b0;
+    end else begin
+      cache_invalidate <= stage_start_job && check_job.scatter;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -482,8 +481,9 @@ module mk_job_engine
   localparam int unsigned FLAGGED_WIDTH = 4;
 
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot
-    logic [ CLOSED_WIDTH-1:0] bags_closed;
+    logic [CLOSED_WIDTH-1:0] bags_closed;
     logic [FLAGGED_WIDTH-1:0] rows_flagged;
+    logic write_error;
 
     assign slot_load[slot] = stage_start_job && free_slot == slot_t'(slot);
     assign slot_room[slot] = {1'b0, slot_job[slot].seq - ring.complete_head} < complete_size;
@@ -496,6 +496,8 @@ module mk_job_engine
     assign rows_flagged = FLAGGED_WIDTH'(events_streamer.rows_flagged[slot])
         + FLAGGED_WIDTH'(events_port0.rows_flagged[slot])
         + FLAGGED_WIDTH'(events_port1.rows_flagged[slot]);
+    assign write_error = events_writer.write_error[slot] || events_port0.write_error[slot]
+        || events_port1.write_error[slot];
 
     mk_job_engine_slot #(
         .COUNT_WIDTH  (EVENT_COUNT_WIDTH),
@@ -506,6 +508,8 @@ module mk_job_engine
         .rst_n(rst_n),
         .load(slot_load[slot]),
         .release_slot(slot_release[slot]),
+        .scatter(slot_scatter[slot]),
+        .bag_count(slot_job[slot].bags),
         .bags_sent(events_streamer.bags_sent[slot]),
         .bags_closed(bags_closed),
         .bags_written(events_writer.bags_written[slot]),
@@ -515,8 +519,9 @@ module mk_job_engine
         .read_error(events_port0.read_error[slot] || events_port1.read_error[slot]),
         .offset_error(events_streamer.offset_error[slot]),
         .array_error(events_streamer.array_error[slot]),
-        .write_error(events_writer.write_error[slot]),
+        .write_error(write_error),
         .software_abort(slot_abort[slot]),
+        .port_done({events_port1.port_done[slot], events_port0.port_done[slot]}),
         .active(slot_active[slot]),
         .aborted(slot_aborted[slot]),
         .finished(slot_finished[slot]),
@@ -530,6 +535,7 @@ module mk_job_engine
     end
 
     assign jobs.job[slot] = slot_job[slot];
+    assign slot_scatter[slot] = slot_job[slot].scatter;
   end
 
   assign jobs.active  = slot_active;
@@ -627,164 +633,41 @@ module mk_job_engine
     end
   end
 
-  // completion records in ring order
-  assign retire_distance = {1'b0, retire_seq - ring.complete_head};
-  assign retire_write = !halted && retire_seq != check_seq && retire_state == ENTRY_DONE
-      && !awvalid && !wvalid && writes_outstanding < 3'(MAX_COMPLETION_WRITES)
-      && retire_distance < complete_size;
-  assign retire_drop = halted && retire_seq != check_seq && retire_state == ENTRY_DONE;
+  // completion records
+  assign retire_done  = retire_seq != check_seq && retire_state == ENTRY_DONE;
+  assign head_address = ring.submit_base + address_t'({head_seq[15:0] & submit_mask, 6'b0});
 
-  always_comb begin
-    record = '0;
-    record.seq = retire_seq;
-    record.status = retire_status;
-    record.invalid_cause = 8'(window[retire_index].cause);
-    record.tag = window[retire_index].tag;
-    record.flagged_rows = window[retire_index].flagged_rows;
-    record.bags_written = window[retire_index].bags_written;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      awvalid <= 1'b0;
-      wvalid  <= 1'b0;
-    end else if (retire_write) begin
-      awvalid <= 1'b1;
-      wvalid  <= 1'b1;
-    end else begin
-      if (completion_write.awready) awvalid <= 1'b0;
-      if (completion_write.wready) wvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_write) begin
-      awaddr <= ring.complete_base + address_t'({retire_seq[15:0] & complete_mask, 5'b0});
-      completion_write.wdata <= CTL_DATA_WIDTH'(record);
-    end
-  end
-
-  assign completion_write.awid = CTL_ID_COMPLETION;
-  assign completion_write.awaddr = awaddr;
-  assign completion_write.awlen = 8'd0;
-  assign completion_write.awsize = 3'($clog2(CTL_BEAT_BYTES));
-  assign completion_write.awburst = AXI_BURST_INCR;
-  assign completion_write.awvalid = rst_n && awvalid;
-  assign completion_write.wstrb = '1;
-  assign completion_write.wlast = 1'b1;
-  assign completion_write.wvalid = rst_n && wvalid;
-  assign completion_write.bready = rst_n;
-
-  // write responses
-  assign response_accept = completion_write.bvalid && completion_write.bready;
-  assign response_error = response_accept && completion_write.bresp[1] && !halted && !read_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      writes_outstanding <= '0;
-      response_write_pointer <= '0;
-      response_read_pointer <= '0;
-    end else begin
-      writes_outstanding <= writes_outstanding + 3'(retire_write) - 3'(response_accept);
-      response_write_pointer <= response_write_pointer + 2'(retire_write);
-      response_read_pointer <= response_read_pointer + 2'(response_accept);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_write) begin
-      response_flags[response_write_pointer] <= {
-        retire_status != STATUS_OK && retire_status != STATUS_OK_FLAGGED, window[retire_index].irq
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      complete_tail <= '0;
-      job_completed <= 1'b0;
-      job_failed <= 1'b0;
-      queue_halted <= 1'b0;
-      halted <= 1'b0;
-    end else begin
-      job_completed <= 1'b0;
-      job_failed <= 1'b0;
-      queue_halted <= read_error || response_error;
-      if (enable_rise) begin
-        complete_tail <= '0;
-        halted <= 1'b0;
-      end else begin
-        if (read_error || response_error) halted <= 1'b1;
-        if (response_accept && !halted && !completion_write.bresp[1]) begin
-          complete_tail <= complete_tail + 1'b1;
-          job_completed <= response_flags[response_read_pointer][0];
-          job_failed <= response_flags[response_read_pointer][1];
-        end
-      end
-    end
-  end
-
-  // log entries
-  always_comb begin
-    ring_log_valid = read_error || response_error;
-    ring_log = '0;
-    ring_log.code = LOG_RING;
-    ring_log.source = SOURCE_JOB_ENGINE;
-    if (read_error) begin
-      ring_log.seq = head_seq;
-      ring_log.detail = 64'(ring.submit_base + address_t'({head_seq[15:0] & submit_mask, 6'b0}));
-    end else begin
-      ring_log.seq = complete_tail;
-      ring_log.detail = 64'(ring.complete_base
-          + address_t'({complete_tail[15:0] & complete_mask, 5'b0}));
-    end
-  end
-
-  always_comb begin
-    retire_log_valid = 1'b0;
-    retire_log = '0;
-    retire_log.source = SOURCE_JOB_ENGINE;
-    retire_log.seq = retire_seq;
-    if (retire_status == STATUS_INVALID) begin
-      retire_log_valid  = retire_write;
-      retire_log.code   = LOG_INVALID;
-      retire_log.detail = 64'(window[retire_index].cause);
-    end else begin
-      retire_log_valid = retire_write && retire_status inside {STATUS_ABORTED, STATUS_INDEX_ERROR,
-          STATUS_READ_ERROR, STATUS_OFFSET_ERROR, STATUS_ARRAY_ERROR};
-      retire_log.code = LOG_ABORT;
-      retire_log.detail = 64'(retire_status);
-    end
-  end
-
-  // a ring error and a record can meet once, so one entry of overflow is enough
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid <= 1'b0;
-      log_pending_valid <= 1'b0;
-    end else begin
-      if (log_pending_valid) begin
-        log_valid <= 1'b1;
-        log_pending_valid <= ring_log_valid || retire_log_valid;
-      end else begin
-        log_valid <= ring_log_valid || retire_log_valid;
-        log_pending_valid <= ring_log_valid && retire_log_valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (log_pending_valid) begin
-      log_entry   <= log_pending;
-      log_pending <= ring_log_valid ? ring_log : retire_log;
-    end else begin
-      log_entry   <= ring_log_valid ? ring_log : retire_log;
-      log_pending <= retire_log;
-    end
-  end
-
-  assign log.valid = log_valid;
-  assign log.entry = log_entry;
+  mk_job_engine_completion completion (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable_rise(enable_rise),
+      .complete_base(ring.complete_base),
+      .complete_mask(complete_mask),
+      .complete_size(complete_size),
+      .complete_head(ring.complete_head),
+      .retire_done(retire_done),
+      .retire_seq(retire_seq),
+      .retire_status(retire_status),
+      .retire_cause(window[retire_index].cause),
+      .retire_irq(window[retire_index].irq),
+      .retire_tag(window[retire_index].tag),
+      .retire_flagged_rows(window[retire_index].flagged_rows),
+      .retire_bags_written(window[retire_index].bags_written),
+      .retire_write(retire_write),
+      .retire_drop(retire_drop),
+      .fetch_error(read_error),
+      .fetch_error_seq(head_seq),
+      .fetch_error_address(head_address),
+      .completion_write(completion_write),
+      .log(log),
+      .halted(halted),
+      .complete_tail(complete_tail),
+      .job_completed(job_completed),
+      .job_failed(job_failed),
+      .queue_halted(queue_halted),
+      .outstanding(completion_outstanding),
+      .log_busy(log_busy)
+  );
 
   // ring state
   assign ring.submit_head = head_seq;
@@ -795,10 +678,9 @@ module mk_job_engine
   assign ring.queue_halted = queue_halted;
   assign ring.busy = slot_active != '0 || window_count != '0 || outstanding;
 
-  assign outstanding = arvalid || reads_outstanding != '0 || awvalid || wvalid
-      || writes_outstanding != '0;
+  assign outstanding = arvalid || reads_outstanding != '0 || completion_outstanding;
   assign busy = ring.busy || abort_request.valid || ring.enable != enable_q
-      || (ring.enable && ring.submit_tail != head_seq) || log_valid || log_pending_valid
-      || job_completed || job_failed || queue_halted;
+      || (ring.enable && ring.submit_tail != head_seq) || log_busy || job_completed || job_failed
+      || queue_halted;
 
 endmodule

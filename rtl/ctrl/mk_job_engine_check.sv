@@ -73,7 +73,7 @@ module mk_job_engine_check
   always_ff @(posedge clk) begin
     if (state == CHECK_IDLE && descriptor_valid) begin
       table_id <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_TABLE_LSB+:TABLE_ID_WIDTH];
-      control_reserved <= descriptor[JOB_WORD_CONTROL][31:JOB_CONTROL_IRQ_BIT+1] != '0
+      control_reserved <= descriptor[JOB_WORD_CONTROL][31:JOB_CONTROL_SCATTER_BIT+1] != '0
           || descriptor[JOB_WORD_CONTROL][JOB_CONTROL_POOL_LSB-1:TABLE_ID_WIDTH] != '0;
       address_high[0] <= descriptor[JOB_WORD_INDEX_HI][31:16];
       address_high[1] <= descriptor[JOB_WORD_OFFSET_HI][31:16];
@@ -86,6 +86,7 @@ module mk_job_engine_check
       result_job.index64 <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_INDEX64_BIT];
       result_job.range_rule <= range_rule_e'(descriptor[JOB_WORD_CONTROL][JOB_CONTROL_RANGE_BIT]);
       result_job.irq_on_completion <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_IRQ_BIT];
+      result_job.scatter <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_SCATTER_BIT];
       result_job.bags <= descriptor[JOB_WORD_BAGS];
       result_job.index_base <= {
         descriptor[JOB_WORD_INDEX_HI][ADDR_WIDTH-33:0], descriptor[JOB_WORD_INDEX_LO]
@@ -141,7 +142,8 @@ module mk_job_engine_check
     cause = '0;
     cause[INVALID_DIM_BIT] = result_job.table_desc.dim < dim_t'(MIN_DIM)
         || result_job.table_desc.dim > dim_t'(MAX_DIM);
-    cause[INVALID_FORMAT_BIT] = result_job.table_desc.format > FORMAT_INT4;
+    cause[INVALID_FORMAT_BIT] = result_job.table_desc.format > FORMAT_INT4
+        || (result_job.scatter && result_job.table_desc.format inside {FORMAT_INT8, FORMAT_INT4});
     cause[INVALID_ALIGN_BIT] = result_job.table_desc.base[1:0] != '0
         || result_job.table_desc.pitch[1:0] != '0
         || result_job.table_desc.pitch < PITCH_WIDTH'(table_row_bytes)
@@ -150,7 +152,8 @@ module mk_job_engine_check
         || result_job.output_base[1:0] != '0 || result_job.output_stride[1:0] != '0
         || result_job.output_stride < 32'(output_row_bytes);
     cause[INVALID_ADDRESS_BIT] = address_high != '0 || product_overflow || table_end[ADDR_WIDTH];
-    cause[INVALID_MODE_BIT] = result_job.output_format > OUTPUT_BF16 || control_reserved;
+    cause[INVALID_MODE_BIT] = result_job.output_format > OUTPUT_BF16 || control_reserved
+        || (result_job.scatter && result_job.pool == POOL_MAX);
   end
 
   always_ff @(posedge clk) begin

@@ -14,15 +14,7 @@ module mk_job_engine_chk
     input address_t araddr,
     input logic rvalid,
     input logic rready,
-    input logic awvalid,
-    input logic awready,
-    input address_t awaddr,
-    input logic wvalid,
-    input logic wready,
-    input logic [CTL_DATA_WIDTH-1:0] wdata,
-    input logic bvalid,
     input logic [1:0] reads_outstanding,
-    input logic [2:0] writes_outstanding,
 
     // slots
     input logic start_valid,
@@ -32,6 +24,7 @@ module mk_job_engine_chk
     input logic [JOB_SLOTS-1:0] aborted,
     input job_t slot_job[JOB_SLOTS],
     input logic [JOB_SLOTS-1:0] slot_load,
+    input logic cache_invalidate,
 
     // job events
     input logic [JOB_SLOTS-1:0][COUNT_WIDTH-1:0] streamer_sent,
@@ -48,16 +41,10 @@ module mk_job_engine_chk
     input logic abort_ready,
     input logic [HELD_ABORTS-1:0] held_valid,
     input seq_t held_seq[HELD_ABORTS],
-    input logic retire_write,
-    input logic [32:0] retire_distance,
-    input logic [32:0] complete_size,
     input seq_t retire_seq,
     input seq_t check_seq,
     input seq_t head_seq,
-    input seq_t fetch_seq,
-    input logic ring_log_valid,
-    input logic retire_log_valid,
-    input logic log_pending_valid
+    input seq_t fetch_seq
 );
 
   // axi channels
@@ -66,22 +53,9 @@ module mk_job_engine_chk
       araddr
   ));
 
-  write_address_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      awaddr
-  ));
-
-  write_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      wdata
-  ));
-
   read_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready
       |-> reads_outstanding != '0);
-
-  write_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_outstanding != '0);
 
   reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 2'd2);
@@ -92,6 +66,9 @@ module mk_job_engine_chk
       && $stable(
       start_slot
   ));
+
+  invalidate_only_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> $past(slot_load) != '0);
 
   start_of_active_slot :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> active[start_slot]);
@@ -119,6 +96,14 @@ module mk_job_engine_chk
     job_stable :
     assert property (@(posedge clk) disable iff (!rst_n) active[slot] && active_before
         |-> job == job_before);
+
+    scatter_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && job.scatter
+        |-> active == JOB_SLOTS'(1 << slot));
+
+    scatter_start_invalidates :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_load[slot] |=> cache_invalidate
+        == job.scatter);
 
     for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_other
       distinct_jobs :
@@ -155,8 +140,9 @@ module mk_job_engine_chk
     flagged_count_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) flagged < SUM_WIDTH'(1 << FLAGGED_WIDTH));
 
+    // the ports of an aborted scatter-add job may discard bags that were never counted as sent
     bags_closed_once :
-    assert property (@(posedge clk) disable iff (!rst_n) !slot_load[slot]
+    assert property (@(posedge clk) disable iff (!rst_n) !slot_load[slot] && !slot_job[slot].scatter
         |-> open_bags + OPEN_WIDTH'(streamer_sent[slot]) >= OPEN_WIDTH'(closed));
   end
 
@@ -178,15 +164,6 @@ module mk_job_engine_chk
       <= fetch_seq - retire_seq && head_seq - retire_seq <= fetch_seq - retire_seq
       && fetch_seq - retire_seq <= 32'd8);
 
-  record_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_write
-      |-> retire_distance < complete_size);
-
-  // log
-  log_never_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) !(log_pending_valid && ring_log_valid
-      && retire_log_valid));
-
 endmodule
 
 bind mk_job_engine mk_job_engine_chk #(
@@ -201,15 +178,7 @@ bind mk_job_engine mk_job_engine_chk #(
     .araddr(descriptor_read.araddr),
     .rvalid(descriptor_read.rvalid),
     .rready(descriptor_read.rready),
-    .awvalid(completion_write.awvalid),
-    .awready(completion_write.awready),
-    .awaddr(completion_write.awaddr),
-    .wvalid(completion_write.wvalid),
-    .wready(completion_write.wready),
-    .wdata(completion_write.wdata),
-    .bvalid(completion_write.bvalid),
     .reads_outstanding(reads_outstanding),
-    .writes_outstanding(writes_outstanding),
     .start_valid(jobs.start_valid),
     .start_ready(jobs.start_ready),
     .start_slot(jobs.start_slot),
@@ -217,6 +186,7 @@ bind mk_job_engine mk_job_engine_chk #(
     .aborted(jobs.aborted),
     .slot_job(slot_job),
     .slot_load(slot_load),
+    .cache_invalidate(cache_invalidate),
     .streamer_sent(events_streamer.bags_sent),
     .streamer_flagged(events_streamer.rows_flagged),
     .port0_discarded(events_port0.bags_discarded),
@@ -229,14 +199,8 @@ bind mk_job_engine mk_job_engine_chk #(
     .abort_ready(abort_request.ready),
     .held_valid(held_valid),
     .held_seq(held_seq),
-    .retire_write(retire_write),
-    .retire_distance(retire_distance),
-    .complete_size(complete_size),
     .retire_seq(retire_seq),
     .check_seq(check_seq),
     .head_seq(head_seq),
-    .fetch_seq(fetch_seq),
-    .ring_log_valid(ring_log_valid),
-    .retire_log_valid(retire_log_valid),
-    .log_pending_valid(log_pending_valid)
+    .fetch_seq(fetch_seq)
 );

@@ -12,6 +12,10 @@ module mk_job_engine_slot
     input logic load,
     input logic release_slot,
 
+    // job of this slot
+    input logic                        scatter,
+    input logic [BAG_NUMBER_WIDTH-1:0] bag_count,
+
     // events of this slot
     input logic [  COUNT_WIDTH-1:0] bags_sent,
     input logic [ CLOSED_WIDTH-1:0] bags_closed,
@@ -24,6 +28,7 @@ module mk_job_engine_slot
     input logic                     array_error,
     input logic                     write_error,
     input logic                     software_abort,
+    input logic [              1:0] port_done,
 
     // state
     output logic    active,
@@ -41,6 +46,8 @@ module mk_job_engine_slot
   status_e                        abort_cause;
   status_e                        new_cause;
   logic                           write_failed;
+  logic        [             1:0] ports_done;
+  logic        [            31:0] written_count;
   logic        [            32:0] flagged_sum;
   logic signed [CHANGE_WIDTH-1:0] bags_change;
 
@@ -78,25 +85,29 @@ module mk_job_engine_slot
       bags_open <= '0;
       stream_ended <= 1'b0;
       write_failed <= 1'b0;
+      ports_done <= '0;
       flagged_rows <= '0;
-      bags_written_count <= '0;
+      written_count <= '0;
     end else if (load) begin
       bags_open <= '0;
       stream_ended <= 1'b0;
       write_failed <= 1'b0;
+      ports_done <= '0;
       flagged_rows <= '0;
-      bags_written_count <= '0;
+      written_count <= '0;
     end else begin
       bags_open <= bags_open + 32'(bags_change);
       stream_ended <= stream_ended || stream_done;
       write_failed <= write_failed || write_error;
+      ports_done <= ports_done | port_done;
       flagged_rows <= flagged_sum[32] ? '1 : flagged_sum[31:0];
-      bags_written_count <= bags_written_count + 32'(bags_written);
+      written_count <= written_count + 32'(bags_written);
     end
   end
 
   assign aborted  = active && abort_cause != STATUS_OK;
-  assign finished = active && stream_ended && bags_open == '0;
+  // a scatter-add job writes no bags and ends once both ports have drained their row writes
+  assign finished = active && stream_ended && (scatter ? ports_done == '1 : bags_open == '0);
 
   always_comb begin
     if (abort_cause != STATUS_OK) status = abort_cause;
@@ -104,5 +115,9 @@ module mk_job_engine_slot
     else if (flagged_rows != '0) status = STATUS_OK_FLAGGED;
     else status = STATUS_OK;
   end
+
+  // a scatter-add job reports every bag once it ran to its end, write errors included
+  assign bags_written_count = !scatter ? written_count
+      : abort_cause == STATUS_OK ? 32'(bag_count) : '0;
 
 endmodule

@@ -15,6 +15,7 @@ module mk_job_engine
     mk_axi_read_if.manager descriptor_read,
     mk_axi_write_if.manager completion_write,
     mk_log_if.source log,
+    output logic cache_invalidate,
     output logic outstanding,
     output logic busy
 );
@@ -63,6 +64,7 @@ module mk_job_engine
   logic [JOB_SLOTS-1:0] events_streamer_stream_done;
   logic [JOB_SLOTS-1:0] events_streamer_offset_error;
   logic [JOB_SLOTS-1:0] events_streamer_array_error;
+  logic [JOB_SLOTS-1:0] events_streamer_port_done;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_sent;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_discarded;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_written;
@@ -73,6 +75,7 @@ module mk_job_engine
   logic [JOB_SLOTS-1:0] events_port0_stream_done;
   logic [JOB_SLOTS-1:0] events_port0_offset_error;
   logic [JOB_SLOTS-1:0] events_port0_array_error;
+  logic [JOB_SLOTS-1:0] events_port0_port_done;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_sent;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_discarded;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_written;
@@ -83,6 +86,7 @@ module mk_job_engine
   logic [JOB_SLOTS-1:0] events_port1_stream_done;
   logic [JOB_SLOTS-1:0] events_port1_offset_error;
   logic [JOB_SLOTS-1:0] events_port1_array_error;
+  logic [JOB_SLOTS-1:0] events_port1_port_done;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_sent;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_discarded;
   logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_written;
@@ -93,6 +97,7 @@ module mk_job_engine
   logic [JOB_SLOTS-1:0] events_writer_stream_done;
   logic [JOB_SLOTS-1:0] events_writer_offset_error;
   logic [JOB_SLOTS-1:0] events_writer_array_error;
+  logic [JOB_SLOTS-1:0] events_writer_port_done;
   axi_id_t descriptor_read_arid;
   address_t descriptor_read_araddr;
   logic [7:0] descriptor_read_arlen;
@@ -173,6 +178,7 @@ module mk_job_engine
   assign events_streamer_stream_done = events_streamer.stream_done;
   assign events_streamer_offset_error = events_streamer.offset_error;
   assign events_streamer_array_error = events_streamer.array_error;
+  assign events_streamer_port_done = events_streamer.port_done;
 
   assign events_port0_bags_sent = events_port0.bags_sent;
   assign events_port0_bags_discarded = events_port0.bags_discarded;
@@ -184,6 +190,7 @@ module mk_job_engine
   assign events_port0_stream_done = events_port0.stream_done;
   assign events_port0_offset_error = events_port0.offset_error;
   assign events_port0_array_error = events_port0.array_error;
+  assign events_port0_port_done = events_port0.port_done;
 
   assign events_port1_bags_sent = events_port1.bags_sent;
   assign events_port1_bags_discarded = events_port1.bags_discarded;
@@ -195,6 +202,7 @@ module mk_job_engine
   assign events_port1_stream_done = events_port1.stream_done;
   assign events_port1_offset_error = events_port1.offset_error;
   assign events_port1_array_error = events_port1.array_error;
+  assign events_port1_port_done = events_port1.port_done;
 
   assign events_writer_bags_sent = events_writer.bags_sent;
   assign events_writer_bags_discarded = events_writer.bags_discarded;
@@ -206,6 +214,7 @@ module mk_job_engine
   assign events_writer_stream_done = events_writer.stream_done;
   assign events_writer_offset_error = events_writer.offset_error;
   assign events_writer_array_error = events_writer.array_error;
+  assign events_writer_port_done = events_writer.port_done;
 
   assign descriptor_read.arid = descriptor_read_arid;
   assign descriptor_read.araddr = descriptor_read_araddr;
@@ -287,6 +296,7 @@ module mk_job_engine
       .events_streamer_stream_done(events_streamer_stream_done),
       .events_streamer_offset_error(events_streamer_offset_error),
       .events_streamer_array_error(events_streamer_array_error),
+      .events_streamer_port_done(events_streamer_port_done),
       .events_port0_bags_sent(events_port0_bags_sent),
       .events_port0_bags_discarded(events_port0_bags_discarded),
       .events_port0_bags_written(events_port0_bags_written),
@@ -297,6 +307,7 @@ module mk_job_engine
       .events_port0_stream_done(events_port0_stream_done),
       .events_port0_offset_error(events_port0_offset_error),
       .events_port0_array_error(events_port0_array_error),
+      .events_port0_port_done(events_port0_port_done),
       .events_port1_bags_sent(events_port1_bags_sent),
       .events_port1_bags_discarded(events_port1_bags_discarded),
       .events_port1_bags_written(events_port1_bags_written),
@@ -307,6 +318,7 @@ module mk_job_engine
       .events_port1_stream_done(events_port1_stream_done),
       .events_port1_offset_error(events_port1_offset_error),
       .events_port1_array_error(events_port1_array_error),
+      .events_port1_port_done(events_port1_port_done),
       .events_writer_bags_sent(events_writer_bags_sent),
       .events_writer_bags_discarded(events_writer_bags_discarded),
       .events_writer_bags_written(events_writer_bags_written),
@@ -317,6 +329,7 @@ module mk_job_engine
       .events_writer_stream_done(events_writer_stream_done),
       .events_writer_offset_error(events_writer_offset_error),
       .events_writer_array_error(events_writer_array_error),
+      .events_writer_port_done(events_writer_port_done),
       .descriptor_read_arid(descriptor_read_arid),
       .descriptor_read_araddr(descriptor_read_araddr),
       .descriptor_read_arlen(descriptor_read_arlen),
@@ -348,6 +361,7 @@ module mk_job_engine
       .completion_write_bready(completion_write_bready),
       .log_valid(log_valid),
       .log_entry(log_entry),
+      .cache_invalidate(cache_invalidate),
       .outstanding(outstanding),
       .busy(busy)
   );

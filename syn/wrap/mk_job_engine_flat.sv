@@ -48,6 +48,7 @@ module mk_job_engine_flat
     input logic [JOB_SLOTS-1:0] events_streamer_stream_done,
     input logic [JOB_SLOTS-1:0] events_streamer_offset_error,
     input logic [JOB_SLOTS-1:0] events_streamer_array_error,
+    input logic [JOB_SLOTS-1:0] events_streamer_port_done,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_sent,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_discarded,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port0_bags_written,
@@ -58,6 +59,7 @@ module mk_job_engine_flat
     input logic [JOB_SLOTS-1:0] events_port0_stream_done,
     input logic [JOB_SLOTS-1:0] events_port0_offset_error,
     input logic [JOB_SLOTS-1:0] events_port0_array_error,
+    input logic [JOB_SLOTS-1:0] events_port0_port_done,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_sent,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_discarded,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_port1_bags_written,
@@ -68,6 +70,7 @@ module mk_job_engine_flat
     input logic [JOB_SLOTS-1:0] events_port1_stream_done,
     input logic [JOB_SLOTS-1:0] events_port1_offset_error,
     input logic [JOB_SLOTS-1:0] events_port1_array_error,
+    input logic [JOB_SLOTS-1:0] events_port1_port_done,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_sent,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_discarded,
     input logic [JOB_SLOTS-1:0][EVENT_COUNT_WIDTH-1:0] events_writer_bags_written,
@@ -78,6 +81,7 @@ module mk_job_engine_flat
     input logic [JOB_SLOTS-1:0] events_writer_stream_done,
     input logic [JOB_SLOTS-1:0] events_writer_offset_error,
     input logic [JOB_SLOTS-1:0] events_writer_array_error,
+    input logic [JOB_SLOTS-1:0] events_writer_port_done,
     output axi_id_t descriptor_read_arid,
     output address_t descriptor_read_araddr,
     output logic [7:0] descriptor_read_arlen,
@@ -109,6 +113,7 @@ module mk_job_engine_flat
     output logic completion_write_bready,
     output logic log_valid,
     output log_entry_t log_entry,
+    output logic cache_invalidate,
     output logic outstanding,
     output logic busy
 );
@@ -173,6 +178,7 @@ module mk_job_engine_flat
   assign events_streamer.stream_done = events_streamer_stream_done;
   assign events_streamer.offset_error = events_streamer_offset_error;
   assign events_streamer.array_error = events_streamer_array_error;
+  assign events_streamer.port_done = events_streamer_port_done;
 
   assign events_port0.bags_sent = events_port0_bags_sent;
   assign events_port0.bags_discarded = events_port0_bags_discarded;
@@ -184,6 +190,7 @@ module mk_job_engine_flat
   assign events_port0.stream_done = events_port0_stream_done;
   assign events_port0.offset_error = events_port0_offset_error;
   assign events_port0.array_error = events_port0_array_error;
+  assign events_port0.port_done = events_port0_port_done;
 
   assign events_port1.bags_sent = events_port1_bags_sent;
   assign events_port1.bags_discarded = events_port1_bags_discarded;
@@ -195,6 +202,7 @@ module mk_job_engine_flat
   assign events_port1.stream_done = events_port1_stream_done;
   assign events_port1.offset_error = events_port1_offset_error;
   assign events_port1.array_error = events_port1_array_error;
+  assign events_port1.port_done = events_port1_port_done;
 
   assign events_writer.bags_sent = events_writer_bags_sent;
   assign events_writer.bags_discarded = events_writer_bags_discarded;
@@ -206,6 +214,7 @@ module mk_job_engine_flat
   assign events_writer.stream_done = events_writer_stream_done;
   assign events_writer.offset_error = events_writer_offset_error;
   assign events_writer.array_error = events_writer_array_error;
+  assign events_writer.port_done = events_writer_port_done;
 
   assign descriptor_read_arid = descriptor_read.arid;
   assign descriptor_read_araddr = descriptor_read.araddr;
@@ -256,6 +265,7 @@ module mk_job_engine_flat
       .descriptor_read(descriptor_read.manager),
       .completion_write(completion_write.manager),
       .log(log.source),
+      .cache_invalidate(cache_invalidate),
       .outstanding(outstanding),
       .busy(busy)
   );

@@ -12,6 +12,7 @@ module tb_job_engine;
   string test_name;
   logic outstanding;
   logic busy;
+  logic cache_invalidate;
   int cycle;
 
   mk_ring_if ring ();
@@ -41,6 +42,7 @@ module tb_job_engine;
       .descriptor_read(descriptor_read),
       .completion_write(completion_write),
       .log(log),
+      .cache_invalidate(cache_invalidate),
       .outstanding(outstanding),
       .busy(busy)
   );
@@ -69,6 +71,7 @@ module tb_job_engine;
   int   flag_chance;
   int   write_error_chance;
   int   hold_jobs;
+  int   scatter_chance;
   logic read_error_armed;
   seq_t read_error_seq;
   logic write_error_armed;
@@ -102,6 +105,8 @@ module tb_job_engine;
     logic queue_unfetched;
     int queue_edge;
     logic record_seen;
+    // scatter-add
+    logic invalidated;
   } job_info_t;
 
   job_info_t job_info[seq_t];
@@ -113,6 +118,8 @@ module tb_job_engine;
   seq_t records_seen;
   seq_t expected_fetch;
   int jobs_started;
+  int scatter_starts;
+  int invalidates;
   int logs_expected[$];
   log_entry_t logs_seen[$];
 
@@ -149,7 +156,7 @@ module tb_job_engine;
     table_end = 128'(entry.base) + 128'(entry.rows) * 128'(entry.pitch);
     cause = '0;
     cause[1] = entry.dim < 8 || entry.dim > 1024;
-    cause[2] = entry.format > 4;
+    cause[2] = entry.format > 4 || (control[23] && entry.format inside {3, 4});
     cause[3] = entry.base % 4 != 0 || entry.pitch % 4 != 0
         || int'(entry.pitch) < int'(reference_row_bytes(entry.dim, entry.format)) ||
         index_base % index_bytes != 0 || offset_base % index_bytes != 0 ||
@@ -157,7 +164,8 @@ module tb_job_engine;
         words[10] % 4 != 0 || longint'(words[10]) < longint'(output_bytes);
     cause[4] = index_base[63:48] != 0 || offset_base[63:48] != 0 || weight_base[63:48] != 0
         || output_base[63:48] != 0 || table_end >= (128'(1) << 48);
-    cause[5] = control[19:18] == 2'd3 || control[15:10] != 0 || control[31:23] != 0;
+    cause[5] = control[19:18] == 2'd3 || control[15:10] != 0 || control[31:24] != 0
+        || (control[23] && control[17:16] == 2'd3);
     return cause;
   endfunction
 
@@ -198,7 +206,8 @@ module tb_job_engine;
     words = '0;
     for (int word = 0; word < 16; word++) words[word] = $urandom;
     words[0] = 32'(table_number) | 32'(pool) << 16 | 32'(output_format) << 18
-        | 32'(index64) << 20 | 32'($urandom_range(1)) << 21 | 32'($urandom_range(1)) << 22;
+        | 32'(index64) << 20 | 32'($urandom_range(1)) << 21 | 32'($urandom_range(1)) << 22 |
+        32'($urandom_range(99) < scatter_chance) << 23;
     words[1] = 32'($urandom_range(bags_max));
     words[2] = $urandom & (index64 ? ~32'h7 : ~32'h3);
     words[3] = 32'($urandom_range(16'hFFFF));
@@ -229,7 +238,7 @@ module tb_job_engine;
         0: words[0][9:0] = 10'(VALID_TABLES + $urandom_range(BAD_TABLES - 1));
         1: words[0][19:18] = 2'd3;
         2: words[0][10+$urandom_range(5)] = 1'b1;
-        3: words[0][23+$urandom_range(8)] = 1'b1;
+        3: words[0][24+$urandom_range(7)] = 1'b1;
         4: words[2][$urandom_range(2)] = 1'b1;
         5: words[4][$urandom_range(2)] = 1'b1;
         6: begin
@@ -528,6 +537,11 @@ module tb_job_engine;
       $fatal(1, "record %0d status %0d (natural %0d allowed %b, aborted allowed %b)", seq,
              record.status, natural_status, natural_allowed, aborted_allowed);
     end
+    // a scatter-add job that ran to its end reports its bag count
+    if (info.started && info.words[0][23]) begin
+      info.written = record.status inside {STATUS_OK, STATUS_OK_FLAGGED, STATUS_WRITE_ERROR}
+          ? int'(info.words[1]) : 0;
+    end
     if (record.flagged_rows !== 32'(info.flagged)
         || record.bags_written !== 32'(info.written)) begin
       $fatal(1, "record %0d counts %0d %0d, expected %0d %0d", seq, record.flagged_rows,
@@ -571,19 +585,31 @@ module tb_job_engine;
   typedef struct {
     logic running;
     seq_t seq;
-    int   bags;
-    int   sent;
-    int   open;
+    int bags;
+    int sent;
+    int open;
     logic done_sent;
     logic error_sent;
-    int   error_at;
-    int   hold_until;
+    int error_at;
+    int hold_until;
+    logic scatter;
+    logic [1:0] ports_done;
   } sim_t;
 
   sim_t sim[JOB_SLOTS];
   seq_t last_started;
 
   always @(posedge clk) begin
+    // the pulse comes with the first cycle of the start request
+    if (rst_n && cache_invalidate) begin
+      automatic job_t job = jobs.job[jobs.start_slot];
+      invalidates++;
+      if (!jobs.start_valid || !job.scatter || job_info[job.seq].started
+          || job_info[job.seq].invalidated) begin
+        $fatal(1, "invalidate pulse without a scatter start");
+      end
+      job_info[job.seq].invalidated = 1'b1;
+    end
     if (rst_n && jobs.start_valid && jobs.start_ready) begin
       automatic slot_t slot = jobs.start_slot;
       automatic job_t job = jobs.job[slot];
@@ -601,6 +627,7 @@ module tb_job_engine;
       if (job.table_desc !== tables[info.words[0][9:0]] || job.pool !== info.words[0][17:16]
           || job.output_format !== info.words[0][19:18] || job.index64 !== info.words[0][20]
           || job.range_rule !== info.words[0][21] || job.irq_on_completion !== info.words[0][22]
+          || job.scatter !== info.words[0][23]
           || job.bags !== info.words[1] || job.index_base !== {info.words[3][15:0], info.words[2]}
           || job.offset_base !== {info.words[5][15:0], info.words[4]}
           || job.weight_base !== {info.words[7][15:0], info.words[6]}
@@ -608,6 +635,17 @@ module tb_job_engine;
           || job.output_stride !== info.words[10] || job.tag !== info.words[11]) begin
         $fatal(1, "job %0d fields in slot %0d", job.seq, slot);
       end
+      // a scatter-add job runs alone, with the invalidate pulse of its start
+      for (int other = 0; other < JOB_SLOTS; other++) begin
+        if (other != int'(slot) && jobs.active[other] && (job.scatter || jobs.job[other].scatter))
+        begin
+          $fatal(1, "job %0d started beside job %0d in slot %0d", job.seq, jobs.job[other].seq,
+                 other);
+        end
+      end
+      if (job.scatter && !info.invalidated)
+        $fatal(1, "scatter job %0d started without invalidate", job.seq);
+      if (job.scatter) scatter_starts++;
       job_info[job.seq].started = 1'b1;
       job_info[job.seq].slot = slot;
       last_started = job.seq;
@@ -621,6 +659,8 @@ module tb_job_engine;
       sim[slot].error_sent = 1'b0;
       sim[slot].error_at = $urandom_range(99) < error_chance ? $urandom_range(int'(job.bags)) : -1;
       sim[slot].hold_until = cycle + hold_jobs;
+      sim[slot].scatter = job.scatter;
+      sim[slot].ports_done = '0;
     end
   end
 
@@ -635,6 +675,7 @@ module tb_job_engine;
     events_streamer.stream_done = '0;
     events_streamer.offset_error = '0;
     events_streamer.array_error = '0;
+    events_streamer.port_done = '0;
     events_port0.bags_sent = '0;
     events_port0.bags_discarded = '0;
     events_port0.bags_written = '0;
@@ -645,6 +686,7 @@ module tb_job_engine;
     events_port0.stream_done = '0;
     events_port0.offset_error = '0;
     events_port0.array_error = '0;
+    events_port0.port_done = '0;
     events_port1.bags_sent = '0;
     events_port1.bags_discarded = '0;
     events_port1.bags_written = '0;
@@ -655,6 +697,7 @@ module tb_job_engine;
     events_port1.stream_done = '0;
     events_port1.offset_error = '0;
     events_port1.array_error = '0;
+    events_port1.port_done = '0;
     events_writer.bags_sent = '0;
     events_writer.bags_discarded = '0;
     events_writer.bags_written = '0;
@@ -665,6 +708,7 @@ module tb_job_engine;
     events_writer.stream_done = '0;
     events_writer.offset_error = '0;
     events_writer.array_error = '0;
+    events_writer.port_done = '0;
   endtask
 
   // one step of every running job, sampled at the next edge
@@ -693,9 +737,15 @@ module tb_job_engine;
           count = sim[slot].bags - sim[slot].sent >= 2 && $urandom_range(
               1
           ) == 1 ? 2 : 1;
-          events_streamer.bags_sent[slot] = 3'(count);
           sim[slot].sent += count;
-          sim[slot].open += count;
+          // bags of a scatter-add job never reach the output writer, and the engine must not
+          // wait for them whether or not the streamer counts them
+          if (!sim[slot].scatter) begin
+            events_streamer.bags_sent[slot] = 3'(count);
+            sim[slot].open += count;
+          end else if ($urandom_range(1) == 0) begin
+            events_streamer.bags_sent[slot] = 3'(count);
+          end
         end
         // bags closed, discarded once the job is aborted
         if (sim[slot].open > 0 && $urandom_range(close_delay_max) == 0) begin
@@ -760,12 +810,35 @@ module tb_job_engine;
             job_info[seq].error_edge   = cycle + 1;
           end
         end
+        // row write errors of a scatter-add job, also after an abort
+        if (sim[slot].scatter && sim[slot].ports_done != '1 && $urandom_range(
+                99
+            ) < write_error_chance) begin
+          if ($urandom_range(1) == 0 && !sim[slot].ports_done[0]) begin
+            events_port0.write_error[slot] = 1'b1;
+            job_info[seq].write_failed = 1'b1;
+          end else if (!sim[slot].ports_done[1]) begin
+            events_port1.write_error[slot] = 1'b1;
+            job_info[seq].write_failed = 1'b1;
+          end
+        end
+        // each port drains a scatter-add job after its end of stream
+        if (sim[slot].scatter && (sim[slot].sent == sim[slot].bags || stopped)) begin
+          for (int port = 0; port < 2; port++) begin
+            if (!sim[slot].ports_done[port] && $urandom_range(close_delay_max + 2) == 0) begin
+              if (port == 0) events_port0.port_done[slot] = 1'b1;
+              else events_port1.port_done[slot] = 1'b1;
+              sim[slot].ports_done[port] = 1'b1;
+            end
+          end
+        end
         // end of stream once nothing more will be sent
         if (!sim[slot].done_sent && (sim[slot].sent == sim[slot].bags || stopped)) begin
           events_streamer.stream_done[slot] = 1'b1;
           sim[slot].done_sent = 1'b1;
         end
-        if (sim[slot].done_sent && sim[slot].open == 0) begin
+        if (sim[slot].done_sent && sim[slot].open == 0
+            && (!sim[slot].scatter || sim[slot].ports_done == '1)) begin
           sim[slot].running = 1'b0;
           job_info[seq].sim_done = 1'b1;
           job_info[seq].sim_done_edge = cycle + 1;
@@ -794,7 +867,9 @@ module tb_job_engine;
 
   // software side
 
+  // the netlist of the gate-level check keeps none of these names
   task automatic show_state();
+`ifndef MK_NETLIST
     $display("cycle %0d posted %0d tail %0d head %0d fetch %0d check %0d retire %0d ctail %0d",
              cycle, posted, ring.submit_tail, dut.head_seq, dut.fetch_seq, dut.check_seq,
              dut.retire_seq, dut.complete_tail);
@@ -806,6 +881,10 @@ module tb_job_engine;
                dut.window[entry].state, dut.window[entry].marked, dut.window[entry].slot,
                dut.window[entry].status);
     end
+`else
+    $display("cycle %0d posted %0d tail %0d head %0d ctail %0d active %b aborted %b", cycle, posted,
+             ring.submit_tail, ring.submit_head, ring.complete_tail, jobs.active, jobs.aborted);
+`endif
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       $display("  sim %0d running %b seq %0d bags %0d sent %0d open %0d done %b", slot,
                sim[slot].running, sim[slot].seq, sim[slot].bags, sim[slot].sent, sim[slot].open,
@@ -844,6 +923,7 @@ module tb_job_engine;
     info.queue_unfetched = 1'b0;
     info.queue_edge = 0;
     info.record_seen = 1'b0;
+    info.invalidated = 1'b0;
     info.cause = reference_causes(words);
     info.expect_valid = info.cause == '0;
     info.error_edge = -1;
@@ -1025,6 +1105,7 @@ module tb_job_engine;
     flag_chance = 0;
     write_error_chance = 0;
     hold_jobs = 0;
+    scatter_chance = 0;
     read_error_armed = 1'b0;
     write_error_armed = 1'b0;
   endtask
@@ -1152,6 +1233,7 @@ module tb_job_engine;
     error_chance = 50;
     flag_chance = 10;
     write_error_chance = 5;
+    scatter_chance = 20;
     post_jobs(80, 8, 5);
     wait_records();
     check_logs();
@@ -1330,6 +1412,7 @@ module tb_job_engine;
       error_chance = $urandom_range(30);
       flag_chance = $urandom_range(10);
       write_error_chance = $urandom_range(3);
+      scatter_chance = $urandom_range(30);
       enable_ring($urandom_range(5, 1), $urandom_range(5, 1));
       for (int batch = 0; batch < 8; batch++) begin
         post_jobs($urandom_range(10, 1), 10, 15);
@@ -1350,6 +1433,96 @@ module tb_job_engine;
       check_logs();
       disable_ring();
     end
+  endtask
+
+  function automatic table_desc_t table_of_format(row_format_e format);
+    table_desc_t entry;
+    do entry = random_table(1'b1); while (entry.format != format);
+    return entry;
+  endfunction
+
+  function automatic logic [15:0][31:0] scatter_descriptor(int table_number, int pool, int bags);
+    logic [15:0][31:0] words = random_descriptor(bags);
+    int output_bytes;
+    words[0][9:0] = 10'(table_number);
+    words[0][17:16] = 2'(pool);
+    words[0][23] = 1'b1;
+    words[1] = 32'(bags);
+    output_bytes = int'(tables[table_number].dim) * (words[0][19:18] == 2'd0 ? 4 : 2);
+    words[10] = 32'((output_bytes + 3) / 4 * 4);
+    return words;
+  endfunction
+
+  task automatic test_scatter();
+    abort_result_e result;
+    int starts;
+    seq_t seq;
+    test_name = "scatter";
+    default_knobs();
+    enable_ring(5, 5);
+    tables[VALID_TABLES-2] = table_of_format(FORMAT_FP16);
+    tables[VALID_TABLES-3] = table_of_format(FORMAT_INT8);
+    tables[VALID_TABLES-4] = table_of_format(FORMAT_INT4);
+    tables[VALID_TABLES-5] = table_of_format(FORMAT_FP32);
+
+    // gather jobs on both sides of a scatter-add job, the older ones held in their slots
+    starts = scatter_starts;
+    hold_jobs = 300;
+    for (int job = 0; job < 3; job++) post_job(busy_descriptor(3));
+    post_job(scatter_descriptor(VALID_TABLES - 2, 0, 4));
+    seq = posted - 1;
+    for (int job = 0; job < 3; job++) post_job(busy_descriptor(3));
+    ring_doorbell();
+    repeat (250) begin
+      @(negedge clk);
+      if (job_info[seq].started) $fatal(1, "scatter job started beside held jobs");
+    end
+    hold_jobs = 0;
+    wait_records();
+    if (scatter_starts != starts + 1) $fatal(1, "scatter job not started");
+
+    // descriptor checks: max pooling and quantized tables
+    post_job(scatter_descriptor(VALID_TABLES - 2, 3, 2));
+    if (job_info[posted-1].cause != 6'b100000) $fatal(1, "max pooling case built wrong");
+    post_job(scatter_descriptor(VALID_TABLES - 3, 1, 2));
+    if (job_info[posted-1].cause != 6'b000100) $fatal(1, "INT8 case built wrong");
+    post_job(scatter_descriptor(VALID_TABLES - 4, 3, 2));
+    if (job_info[posted-1].cause != 6'b100100) $fatal(1, "INT4 case built wrong");
+    post_job(scatter_descriptor(VALID_TABLES - 5, 2, 2));
+    if (job_info[posted-1].cause != '0) $fatal(1, "FP32 mean case built wrong");
+    // a zero-bag job completes without a start
+    post_job(scatter_descriptor(VALID_TABLES - 5, 0, 0));
+    ring_doorbell();
+    wait_records();
+    if (scatter_starts != starts + 2) $fatal(1, "%0d scatter starts", scatter_starts - starts);
+
+    // row write errors end in WRITE_ERROR with every bag reported
+    write_error_chance = 40;
+    flag_chance = 20;
+    for (int job = 0; job < 6; job++) post_job(scatter_descriptor(VALID_TABLES - 5, 1, 5));
+    ring_doorbell();
+    wait_records();
+    write_error_chance = 0;
+    flag_chance = 0;
+
+    // an abort of a running scatter-add job still waits for both ports
+    hold_jobs = 100;
+    post_job(scatter_descriptor(VALID_TABLES - 2, 0, 6));
+    seq = posted - 1;
+    post_job(busy_descriptor(2));
+    ring_doorbell();
+    while (!job_info[seq].started) @(negedge clk);
+    send_abort(1'b0, seq, result);
+    if (result != ABORT_TAKEN) $fatal(1, "abort of a scatter job %0d", result);
+    hold_jobs = 0;
+    wait_records();
+    if (invalidates != scatter_starts)
+      $fatal(1, "%0d invalidates for %0d scatter starts", invalidates, scatter_starts);
+    check_logs();
+    for (int table_number = VALID_TABLES - 5; table_number < VALID_TABLES - 1; table_number++) begin
+      tables[table_number] = random_table(1'b1);
+    end
+    disable_ring();
   endtask
 
   task automatic test_reset();
@@ -1403,6 +1576,8 @@ module tb_job_engine;
     failed_due = 1'b0;
     halt_possible = 1'b1;
     failed_pulses = 0;
+    scatter_starts = 0;
+    invalidates = 0;
     default_knobs();
     for (int table_number = 0; table_number < TABLE_COUNT; table_number++) begin
       tables[table_number] = random_table(table_number < VALID_TABLES);
@@ -1420,11 +1595,15 @@ module tb_job_engine;
     test_abort_unfetched();
     test_queue_abort();
     test_read_error();
+    test_scatter();
     test_random(40);
     test_reset();
 
     if (failed_pulses == 0) $fatal(1, "no job error pulse checked");
-    $display("%0d job error pulses", failed_pulses);
+    if (scatter_starts == 0 || invalidates != scatter_starts) begin
+      $fatal(1, "%0d invalidates for %0d scatter starts", invalidates, scatter_starts);
+    end
+    $display("%0d job error pulses, %0d scatter-add jobs", failed_pulses, scatter_starts);
     $display("PASS");
     $finish;
   end
