@@ -15,6 +15,11 @@ module mk_emb_cov
     input logic m1_rvalid,
     input logic m1_rready,
     input logic m1_rlast,
+    input logic [1:0] row_awvalid,
+    input logic [1:0] row_awready,
+    input logic [1:0] row_bvalid,
+    input logic [1:0] row_bready,
+    input logic [1:0] row_berror,
 
     input logic start_valid,
     input job_t start_job,
@@ -56,9 +61,35 @@ module mk_emb_cov
   c_rows_on_both_ports :
   cover property (@(posedge clk) disable iff (!rst_n) port0_bursts != '0 && port1_bursts != '0);
 
+  // row writes of scatter-add jobs
+  logic [1:0][15:0] row_writes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_writes <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        row_writes[port] <= row_writes[port] + 16'(row_awvalid[port] && row_awready[port])
+            - 16'(row_bvalid[port] && row_bready[port]);
+      end
+    end
+  end
+
+  c_scatter_start :
+  cover property (@(posedge clk) disable iff (!rst_n) start_valid && start_job.scatter);
+
+  c_row_writes_on_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) row_writes[0] != '0 && row_writes[1] != '0);
+
+  c_row_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) (row_bvalid & row_bready & row_berror) != '0);
+
   // reset
   c_reset_with_reads_in_flight :
   cover property (@(posedge clk) !rst_n && (port0_bursts != '0 || port1_bursts != '0));
+
+  c_reset_with_row_writes_in_flight :
+  cover property (@(posedge clk) !rst_n && row_writes != '0);
 
   c_apb_access_first_cycle_after_reset :
   cover property (@(posedge clk) !rst_n ##1 rst_n && psel);
@@ -137,6 +168,11 @@ bind mk_emb mk_emb_cov u_mk_emb_cov (
     .m1_rvalid(m1_rvalid),
     .m1_rready(m1_rready),
     .m1_rlast(m1_rlast),
+    .row_awvalid({m1_awvalid, m0_awvalid}),
+    .row_awready({m1_awready, m0_awready}),
+    .row_bvalid({m1_bvalid, m0_bvalid}),
+    .row_bready({m1_bready, m0_bready}),
+    .row_berror({m1_bresp[1], m0_bresp[1]}),
     .start_valid(jobs.start_valid),
     .start_job(jobs.job[jobs.start_slot]),
     .index_error(events_streamer.index_error),
@@ -144,8 +180,8 @@ bind mk_emb mk_emb_cov u_mk_emb_cov (
     .array_error(events_streamer.array_error),
     .read_error(events_port0.read_error | events_port1.read_error),
     .write_error(events_writer.write_error),
-    .table_write(regs.table_write_enable),
-    .table_written(regs.table_address),
+    .table_write(regs.table_block.table_write_enable),
+    .table_written(regs.table_block.table_address),
     .check_waiting(job_engine.check_state == 2'd1 && job_engine.check_seq != job_engine.fetch_seq),
     .check_table(job_engine.check_descriptor[0][TABLE_ID_WIDTH-1:0])
 );

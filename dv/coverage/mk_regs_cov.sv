@@ -1,5 +1,5 @@
 module mk_regs_cov #(
-    parameter int unsigned COUNTERS = 4
+    parameter int unsigned COUNTERS = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,8 +18,14 @@ module mk_regs_cov #(
   c_log_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) !log_overflow ##1 log_overflow);
 
+  // the last counter counts rows written, which only scatter-add jobs do
   c_counters_above_zero_at_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) !apb_hold ##1 apb_hold && counted == '1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !apb_hold ##1 apb_hold && counted[COUNTERS-2:0] == '1);
+
+  c_rows_written_above_zero_at_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !apb_hold ##1 apb_hold && counted[COUNTERS-1]);
 
 endmodule
 

@@ -22,17 +22,20 @@ module mk_regs
     input logic [POWER_UNITS-1:0] unit_clock_enable,
 
     // units
-    mk_ring_if.regs          ring,
-    mk_abort_if.regs         abort_request,
-    mk_table_if.regs         table_port,
-    mk_log_if.sink           log_engine,
-    mk_log_if.sink           log_streamer,
-    mk_log_if.sink           log_port0,
-    mk_log_if.sink           log_port1,
-    mk_log_if.sink           log_writer,
-    mk_counter_if.sink       counters_port0,
-    mk_counter_if.sink       counters_port1,
-    mk_cache_control_if.regs cache_control,
+          mk_ring_if.regs          ring,
+          mk_abort_if.regs         abort_request,
+          mk_table_if.regs         table_port,
+          mk_log_if.sink           log_engine,
+          mk_log_if.sink           log_streamer,
+          mk_log_if.sink           log_port0,
+          mk_log_if.sink           log_port1,
+          mk_log_if.sink           log_writer,
+          mk_log_if.sink           log_row_write0,
+          mk_log_if.sink           log_row_write1,
+          mk_counter_if.sink       counters_port0,
+          mk_counter_if.sink       counters_port1,
+          mk_cache_control_if.regs cache_control,
+    input logic                    scatter_invalidate,
 
     output logic clock_gating_enable,
     output logic irq
@@ -53,8 +56,8 @@ module mk_regs
   localparam int unsigned POWER_STATUS_DENIED_BIT = 1;
   localparam int unsigned POWER_STATUS_UNITS_LSB = 8;
   localparam int unsigned MIN_RING_LOG2 = 1;
-  localparam int unsigned LOG_SOURCES = 5;
-  localparam int unsigned COUNTERS = 4;
+  localparam int unsigned LOG_SOURCES = 7;
+  localparam int unsigned COUNTERS = 5;
 
   typedef enum logic [2:0] {
     APB_IDLE = 3'd0,
@@ -65,12 +68,21 @@ module mk_regs
     APB_RESPOND = 3'd5
   } apb_state_e;
 
-  typedef enum logic [1:0] {
-    COUNT_BYTES = 2'd0,
-    COUNT_HITS = 2'd1,
-    COUNT_COALESCED = 2'd2,
-    COUNT_STALLS = 2'd3
+  typedef enum logic [2:0] {
+    COUNT_BYTES = 3'd0,
+    COUNT_HITS = 3'd1,
+    COUNT_COALESCED = 3'd2,
+    COUNT_STALLS = 3'd3,
+    COUNT_ROWS_WRITTEN = 3'd4
   } counter_e;
+
+  localparam logic [COUNTERS-1:0][15:0] COUNT_LOW_REGISTER = {
+    REG_COUNT_ROWS_WRITTEN_LO,
+    REG_COUNT_STALLS_LO,
+    REG_COUNT_COALESCED_LO,
+    REG_COUNT_HITS_LO,
+    REG_COUNT_BYTES_LO
+  };
 
   apb_state_e state;
   logic start;
@@ -119,16 +131,9 @@ module mk_regs
   logic [32:0] complete_unread;
 
   // table ram
-  logic table_enable;
-  logic table_write_enable;
-  logic [TABLE_ID_WIDTH-1:0] table_address;
-  table_desc_t table_read_data;
-  table_desc_t table_merged;
-  logic [TABLE_ID_WIDTH-1:0] access_table;
-  logic [2:0] access_word;
-  logic [31:0] access_data;
-  logic [31:0] access_mask;
   logic access_write;
+  logic [31:0] table_read_word;
+  logic snapshot_pending;
 
   // log and counters
   logic [LOG_SOURCES-1:0] log_valid;
@@ -145,51 +150,16 @@ module mk_regs
   logic [COUNTERS-1:0][31:0] count_high;
   logic [COUNTERS-1:0][31:0] count_high_snapshot;
   logic count_clear;
+  counter_e count_select;
   logic [1:0] beats_read;
   logic [1:0] hits;
   logic [1:0] coalesced;
   logic [1:0] stalls;
+  logic [1:0] rows_written;
 
   logic unused_protection;
 
   assign unused_protection = ^pprot;
-
-  // table descriptor words
-  function automatic logic [31:0] table_word_value(table_desc_t entry, logic [2:0] word);
-    unique case (word)
-      3'(TABLE_WORD_BASE_LO): return entry.base[31:0];
-      3'(TABLE_WORD_BASE_HI): return 32'(entry.base[ADDR_WIDTH-1:32]);
-      3'(TABLE_WORD_ROWS_LO): return entry.rows[31:0];
-      3'(TABLE_WORD_ROWS_HI): return 32'(entry.rows[ROW_COUNT_WIDTH-1:32]);
-      3'(TABLE_WORD_SHAPE): return {5'b0, entry.dim, entry.pitch};
-      3'(TABLE_WORD_FORMAT): return {23'b0, entry.cacheable, 5'b0, entry.format};
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic table_desc_t table_word_merge(table_desc_t entry, logic [2:0] word,
-                                                   logic [31:0] data, logic [31:0] mask);
-    logic [31:0] merged;
-    table_desc_t result;
-    merged = (table_word_value(entry, word) & ~mask) | (data & mask);
-    result = entry;
-    unique case (word)
-      3'(TABLE_WORD_BASE_LO): result.base[31:0] = merged;
-      3'(TABLE_WORD_BASE_HI): result.base[ADDR_WIDTH-1:32] = merged[ADDR_WIDTH-33:0];
-      3'(TABLE_WORD_ROWS_LO): result.rows[31:0] = merged;
-      3'(TABLE_WORD_ROWS_HI): result.rows[ROW_COUNT_WIDTH-1:32] = merged[ROW_COUNT_WIDTH-33:0];
-      3'(TABLE_WORD_SHAPE): begin
-        result.pitch = merged[PITCH_WIDTH-1:0];
-        result.dim   = merged[16+:DIM_WIDTH];
-      end
-      3'(TABLE_WORD_FORMAT): begin
-        result.format    = row_format_e'(merged[2:0]);
-        result.cacheable = merged[8];
-      end
-      default: ;
-    endcase
-    return result;
-  endfunction
 
   // access decode
   assign start = state == APB_IDLE && psel && !apb_hold;
@@ -208,6 +178,16 @@ module mk_regs
   assign written_bits = pwdata & write_mask;
   assign submit_posted = {1'b0, write_value - ring.submit_head};
   assign complete_unread = {1'b0, ring.complete_tail - write_value};
+
+  // counter behind a count register
+  always_comb begin
+    count_select = COUNT_BYTES;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      if (register_offset[15:3] == COUNT_LOW_REGISTER[counter][15:3]) begin
+        count_select = counter_e'(counter);
+      end
+    end
+  end
 
   always_comb begin
     read_value = '0;
@@ -302,36 +282,14 @@ module mk_regs
         read_value = log_head.detail[63:32];
         read_only  = 1'b1;
       end
-      REG_COUNT_BYTES_LO: begin
-        read_value = count_low[COUNT_BYTES];
+      REG_COUNT_BYTES_LO, REG_COUNT_HITS_LO, REG_COUNT_COALESCED_LO, REG_COUNT_STALLS_LO,
+      REG_COUNT_ROWS_WRITTEN_LO: begin
+        read_value = count_low[count_select];
         read_only  = 1'b1;
       end
-      REG_COUNT_BYTES_HI: begin
-        read_value = count_high_snapshot[COUNT_BYTES];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_HITS_LO: begin
-        read_value = count_low[COUNT_HITS];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_HITS_HI: begin
-        read_value = count_high_snapshot[COUNT_HITS];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_COALESCED_LO: begin
-        read_value = count_low[COUNT_COALESCED];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_COALESCED_HI: begin
-        read_value = count_high_snapshot[COUNT_COALESCED];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_STALLS_LO: begin
-        read_value = count_low[COUNT_STALLS];
-        read_only  = 1'b1;
-      end
-      REG_COUNT_STALLS_HI: begin
-        read_value = count_high_snapshot[COUNT_STALLS];
+      REG_COUNT_BYTES_HI, REG_COUNT_HITS_HI, REG_COUNT_COALESCED_HI, REG_COUNT_STALLS_HI,
+      REG_COUNT_ROWS_WRITTEN_HI: begin
+        read_value = count_high_snapshot[count_select];
         read_only  = 1'b1;
       end
       REG_CACHE_CONTROL: begin
@@ -380,13 +338,13 @@ module mk_regs
           end
         end
         APB_TABLE_START: begin
-          if (!table_port.request_valid) state <= APB_TABLE_READ;
+          if (!snapshot_pending) state <= APB_TABLE_READ;
         end
         APB_TABLE_READ: begin
           state <= access_write ? APB_TABLE_WRITE : APB_RESPOND;
         end
         APB_TABLE_WRITE: begin
-          if (!table_port.request_valid) state <= APB_RESPOND;
+          if (!snapshot_pending) state <= APB_RESPOND;
         end
         APB_ABORT: begin
           if (abort_request.ready) begin
@@ -411,7 +369,7 @@ module mk_regs
       prdata  <= table_access || pwrite ? '0 : read_value;
       pslverr <= !table_access && access_error;
     end else if (state == APB_TABLE_READ && !access_write) begin
-      prdata <= table_word_value(table_read_data, access_word);
+      prdata <= table_read_word;
     end else if (state == APB_ABORT && abort_request.ready) begin
       pslverr <= abort_request.result == ABORT_REJECTED;
     end
@@ -536,84 +494,58 @@ module mk_regs
   assign ring.complete_head = complete_head;
   assign cache_control.enable = cache_enable;
   assign cache_control.way_enable = way_enable;
-  assign cache_control.invalidate = cache_invalidate;
+  assign cache_control.invalidate = cache_invalidate || scatter_invalidate;
   assign clock_gating_enable = clock_gating;
 
-  // table access registers
-  always_ff @(posedge clk) begin
-    if (start) begin
-      access_table <= table_index;
-      access_word  <= table_word;
-      access_data  <= pwdata;
-      access_mask  <= write_mask;
-      access_write <= pwrite;
-    end
-    if (state == APB_TABLE_READ)
-      table_merged <= table_word_merge(table_read_data, access_word, access_data, access_mask);
-  end
-
-  // table ram port, snapshot reads first
-  always_comb begin
-    table_enable = 1'b0;
-    table_write_enable = 1'b0;
-    table_address = access_table;
-    if (table_port.request_valid) begin
-      table_enable  = 1'b1;
-      table_address = table_port.request_table;
-    end else if (state == APB_TABLE_START) begin
-      table_enable = 1'b1;
-    end else if (state == APB_TABLE_WRITE) begin
-      table_enable = 1'b1;
-      table_write_enable = 1'b1;
-    end
-  end
-
-  // The macro draws clock power on every edge, enabled or not, so its clock runs only for an
-  // access. Everything else here stays on the free-running clock.
-  logic table_clk;
-
-  mk_clock_gate table_gate (
+  // table descriptor ram
+  mk_regs_table table_block (
       .clk(clk),
-      .enable(table_enable),
-      .test_enable(1'b0),
-      .gated_clk(table_clk)
+      .rst_n(rst_n),
+      .capture(start),
+      .table_index(table_index),
+      .table_word(table_word),
+      .write_data(pwdata),
+      .write_mask(write_mask),
+      .write(pwrite),
+      .read_entry(state == APB_TABLE_START),
+      .merge_entry(state == APB_TABLE_READ),
+      .write_entry(state == APB_TABLE_WRITE),
+      .access_write(access_write),
+      .read_word(table_read_word),
+      .snapshot_pending(snapshot_pending),
+      .table_port(table_port)
   );
-
-  mk_ram_1rw #(
-      .DEPTH(TABLE_COUNT),
-      .WIDTH(TABLE_DESC_WIDTH)
-  ) table_ram (
-      .clk(table_clk),
-      .enable(table_enable),
-      .write_enable(table_write_enable),
-      .address(table_address),
-      .write_data(table_merged),
-      .read_data(table_read_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_port.response_valid <= 1'b0;
-    end else begin
-      table_port.response_valid <= table_port.request_valid;
-    end
-  end
-
-  assign table_port.request_ready = rst_n;
-  assign table_port.response = table_read_data;
 
   // error log
   assign log_valid = {
-    log_writer.valid, log_port1.valid, log_port0.valid, log_streamer.valid, log_engine.valid
+    log_row_write1.valid,
+    log_row_write0.valid,
+    log_writer.valid,
+    log_port1.valid,
+    log_port0.valid,
+    log_streamer.valid,
+    log_engine.valid
   };
   assign log_entry[SOURCE_JOB_ENGINE[2:0]] = log_engine.entry;
   assign log_entry[SOURCE_STREAMER[2:0]] = log_streamer.entry;
   assign log_entry[SOURCE_PORT0[2:0]] = log_port0.entry;
   assign log_entry[SOURCE_PORT1[2:0]] = log_port1.entry;
   assign log_entry[SOURCE_WRITER[2:0]] = log_writer.entry;
+  assign log_entry[5] = log_row_write0.entry;
+  assign log_entry[6] = log_row_write1.entry;
 
+  // the row writers log under their port's source code
   mk_regs_log #(
-      .SOURCES(LOG_SOURCES)
+      .SOURCES(LOG_SOURCES),
+      .SOURCE_CODES({
+        SOURCE_PORT1,
+        SOURCE_PORT0,
+        SOURCE_WRITER,
+        SOURCE_PORT1,
+        SOURCE_PORT0,
+        SOURCE_STREAMER,
+        SOURCE_JOB_ENGINE
+      })
   ) error_log (
       .clk(clk),
       .rst_n(rst_n),
@@ -635,11 +567,13 @@ module mk_regs
       hits <= '0;
       coalesced <= '0;
       stalls <= '0;
+      rows_written <= '0;
     end else begin
       beats_read <= {counters_port1.read_beat, counters_port0.read_beat};
       hits <= {counters_port1.cache_hit, counters_port0.cache_hit};
       coalesced <= {counters_port1.coalesced, counters_port0.coalesced};
       stalls <= {counters_port1.stall, counters_port0.stall};
+      rows_written <= {counters_port1.row_written, counters_port0.row_written};
     end
   end
 
@@ -647,6 +581,7 @@ module mk_regs
   assign count_increment[COUNT_HITS] = 8'(2'(hits[0]) + 2'(hits[1]));
   assign count_increment[COUNT_COALESCED] = 8'(2'(coalesced[0]) + 2'(coalesced[1]));
   assign count_increment[COUNT_STALLS] = 8'(2'(stalls[0]) + 2'(stalls[1]));
+  assign count_increment[COUNT_ROWS_WRITTEN] = 8'(2'(rows_written[0]) + 2'(rows_written[1]));
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
     mk_regs_counter #(
@@ -665,7 +600,7 @@ module mk_regs
         count_high_snapshot[counter] <= '0;
       end else if (count_clear) begin
         count_high_snapshot[counter] <= '0;
-      end else if (register_read && register_offset == REG_COUNT_BYTES_LO + 16'(8 * counter)) begin
+      end else if (register_read && register_offset == COUNT_LOW_REGISTER[counter]) begin
         count_high_snapshot[counter] <= count_high[counter];
       end
     end

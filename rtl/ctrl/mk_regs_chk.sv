@@ -72,7 +72,7 @@ bind mk_regs mk_regs_chk regs_chk (
     .table_request_valid(table_port.request_valid),
     .table_request_ready(table_port.request_ready),
     .table_response_valid(table_port.response_valid),
-    .table_write_enable(table_write_enable),
-    .table_enable(table_enable),
+    .table_write_enable(table_block.table_write_enable),
+    .table_enable(table_block.table_enable),
     .log_count(log_count)
 );

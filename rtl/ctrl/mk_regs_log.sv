@@ -2,6 +2,7 @@ module mk_regs_log
   import mk_pkg::*;
 #(
     parameter int unsigned SOURCES = 5,
+    parameter logic [SOURCES-1:0][3:0] SOURCE_CODES = {4'd4, 4'd3, 4'd2, 4'd1, 4'd0},
     localparam int unsigned COUNT_WIDTH = $clog2(ERROR_LOG_DEPTH + 1),
     localparam int unsigned POINTER_WIDTH = $clog2(ERROR_LOG_DEPTH)
 ) (
@@ -36,7 +37,7 @@ module mk_regs_log
   logic       [ OFFSET_WIDTH-1:0] refused;
   logic                           popping;
 
-  // input stage, the source number is stamped here
+  // input stage, the source code is stamped here
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arrived <= '0;
@@ -49,7 +50,7 @@ module mk_regs_log
     for (int source = 0; source < SOURCES; source++) begin
       if (source_valid[source]) begin
         arrived_entry[source] <= source_entry[source];
-        arrived_entry[source].source <= 4'(source);
+        arrived_entry[source].source <= SOURCE_CODES[source];
       end
     end
   end

@@ -43,6 +43,15 @@ module mk_emb_power_chk
     input logic       empty_bag_valid,
     input logic [1:0] drain_word_valid,
     input logic       invalidate,
+    input logic [1:0] port_busy,
+
+    // row writes
+    input logic [1:0] row_awvalid,
+    input logic [1:0] row_awready,
+    input logic [1:0] row_wvalid,
+    input logic [1:0] row_bvalid,
+    input logic [1:0] row_bready,
+    input logic [1:0] write_log_valid,
 
     // hot-row cache
     input logic [1:0] cache_lookup_valid,
@@ -68,19 +77,24 @@ module mk_emb_power_chk
     input logic mc_awready,
     input logic mc_wvalid,
     input logic mc_bvalid,
-    input logic mc_bready
+    input logic mc_bready,
+
+    // q-channel
+    input logic qacceptn
 );
 
   localparam int unsigned COUNT_WIDTH = 12;
 
   // responses due, counted at the pins independently of the units
   logic [1:0][COUNT_WIDTH-1:0] row_reads_due;
+  logic [1:0][COUNT_WIDTH-1:0] row_writes_due;
   logic [COUNT_WIDTH-1:0] control_reads_due;
   logic [COUNT_WIDTH-1:0] control_writes_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_reads_due <= '0;
+      row_writes_due <= '0;
       control_reads_due <= '0;
       control_writes_due <= '0;
     end else begin
@@ -88,6 +102,9 @@ module mk_emb_power_chk
         row_reads_due[port] <= row_reads_due[port]
             + COUNT_WIDTH'(row_arvalid[port] && row_arready[port])
             - COUNT_WIDTH'(row_rvalid[port] && row_rready[port] && row_rlast[port]);
+        row_writes_due[port] <= row_writes_due[port]
+            + COUNT_WIDTH'(row_awvalid[port] && row_awready[port])
+            - COUNT_WIDTH'(row_bvalid[port] && row_bready[port]);
       end
       control_reads_due <= control_reads_due + COUNT_WIDTH'(mc_arvalid && mc_arready)
           - COUNT_WIDTH'(mc_rvalid && mc_rready && mc_rlast);
@@ -118,7 +135,8 @@ module mk_emb_power_chk
 
   for (genvar port = 0; port < 2; port++) begin : g_port_arriving
     assign port_arriving[port] = bags_valid[port] || row_rvalid[port] || invalidate
-        || row_reads_due[port] != '0 || cache_result_valid[port];
+        || row_reads_due[port] != '0 || cache_result_valid[port] || row_bvalid[port]
+        || row_writes_due[port] != '0;
   end
 
   // outputs that a stopped unit would hold and repeat
@@ -138,7 +156,8 @@ module mk_emb_power_chk
   for (genvar port = 0; port < 2; port++) begin : g_port_leaving
     assign port_leaving[port] = row_arvalid[port] || port_events[port] || port_log_valid[port]
         || port_counters[port] || drain_bag_valid[port] || drain_word_valid[port]
-        || cache_lookup_valid[port] || cache_fill_valid[port];
+        || cache_lookup_valid[port] || cache_fill_valid[port] || row_awvalid[port]
+        || row_wvalid[port] || write_log_valid[port];
   end
 
   // no transfer or response reaches a unit whose clock is off
@@ -196,6 +215,22 @@ module mk_emb_power_chk
   control_quiet_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) !control_enable |-> !control_leaving);
 
+  // row writes against port clock and q-channel
+  port0_busy_with_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) row_writes_due[0] != '0 |-> port_busy[0]);
+
+  port1_busy_with_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) row_writes_due[1] != '0 |-> port_busy[1]);
+
+  port0_clock_on_write_response :
+  assert property (@(posedge clk) disable iff (!rst_n) row_bvalid[0] |-> unit_enable[UNIT_PORT0]);
+
+  port1_clock_on_write_response :
+  assert property (@(posedge clk) disable iff (!rst_n) row_bvalid[1] |-> unit_enable[UNIT_PORT1]);
+
+  stopped_without_row_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> row_writes_due == '0);
+
   // idle units are gated at the reset value of CLOCK_GATING
   for (genvar unit = 0; unit < POWER_UNITS; unit++) begin : g_cover
     unit_gated :
@@ -234,7 +269,8 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
                      events_writer.bags_written, events_writer.rows_flagged,
                      events_writer.index_error, events_writer.read_error,
                      events_writer.write_error, events_writer.stream_done,
-                     events_writer.offset_error, events_writer.array_error}),
+                     events_writer.offset_error, events_writer.array_error,
+                     events_port0.port_done, events_port1.port_done}),
     .engine_pulses(ring.job_completed || ring.job_failed || ring.queue_halted),
     .engine_log_valid(log_engine.valid),
     .table_request_valid(table_port.request_valid),
@@ -259,21 +295,28 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .row_rlast({m1_rlast, m0_rlast}),
     .port_events({
       |{events_port1.bags_discarded, events_port1.rows_flagged, events_port1.read_error,
-        events_port1.index_error},
+        events_port1.index_error, events_port1.write_error, events_port1.port_done},
       |{events_port0.bags_discarded, events_port0.rows_flagged, events_port0.read_error,
-        events_port0.index_error}
+        events_port0.index_error, events_port0.write_error, events_port0.port_done}
     }),
     .port_log_valid({log_port1.valid, log_port0.valid}),
     .port_counters({
       |{counters_port1.read_beat, counters_port1.cache_hit, counters_port1.coalesced,
-        counters_port1.stall},
+        counters_port1.stall, counters_port1.row_written},
       |{counters_port0.read_beat, counters_port0.cache_hit, counters_port0.coalesced,
-        counters_port0.stall}
+        counters_port0.stall, counters_port0.row_written}
     }),
     .drain_bag_valid({drain1.bag_valid, drain0.bag_valid}),
     .empty_bag_valid(empty_bags.header_valid),
     .drain_word_valid({drain1.word_valid, drain0.word_valid}),
     .invalidate(cache_control.invalidate),
+    .port_busy({port1_busy, port0_busy}),
+    .row_awvalid({m1_awvalid, m0_awvalid}),
+    .row_awready({m1_awready, m0_awready}),
+    .row_wvalid({m1_wvalid, m0_wvalid}),
+    .row_bvalid({m1_bvalid, m0_bvalid}),
+    .row_bready({m1_bready, m0_bready}),
+    .write_log_valid({log_row_write1.valid, log_row_write0.valid}),
     .cache_lookup_valid({cache1.lookup_valid, cache0.lookup_valid}),
     .cache_fill_valid({cache1.fill_valid, cache0.fill_valid}),
     .cache_result_valid({cache1.result_valid, cache0.result_valid}),
@@ -293,5 +336,6 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .mc_awready(mc_awready),
     .mc_wvalid(mc_wvalid),
     .mc_bvalid(mc_bvalid),
-    .mc_bready(mc_bready)
+    .mc_bready(mc_bready),
+    .qacceptn(qacceptn)
 );

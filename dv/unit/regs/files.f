@@ -11,5 +11,6 @@ rtl/lib/mk_clock_gate.sv
 rtl/lib/mk_clock_gate_chk.sv
 rtl/ctrl/mk_regs_log.sv
 rtl/ctrl/mk_regs_counter.sv
+rtl/ctrl/mk_regs_table.sv
 rtl/ctrl/mk_regs.sv
 rtl/ctrl/mk_regs_chk.sv

@@ -3,7 +3,26 @@ module tb_regs;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_WAITS = 200;
-  localparam int LOG_SOURCES = 5;
+  localparam int LOG_SOURCES = 7;
+  localparam int COUNTERS = 5;
+
+  // row writers log under their port's source code
+  localparam logic [3:0] SOURCE_CODES[LOG_SOURCES] = '{
+      SOURCE_JOB_ENGINE,
+      SOURCE_STREAMER,
+      SOURCE_PORT0,
+      SOURCE_PORT1,
+      SOURCE_WRITER,
+      SOURCE_PORT0,
+      SOURCE_PORT1
+  };
+  localparam logic [15:0] COUNT_LOW_REGISTERS[COUNTERS] = '{
+      REG_COUNT_BYTES_LO,
+      REG_COUNT_HITS_LO,
+      REG_COUNT_COALESCED_LO,
+      REG_COUNT_STALLS_LO,
+      REG_COUNT_ROWS_WRITTEN_LO
+  };
 
   logic clk;
   logic rst_n;
@@ -27,6 +46,7 @@ module tb_regs;
   logic [POWER_UNITS-1:0] unit_clock_enable;
   logic clock_gating_enable;
   logic irq;
+  logic scatter_invalidate;
 
   mk_ring_if ring ();
   mk_abort_if abort_request ();
@@ -36,6 +56,8 @@ module tb_regs;
   mk_log_if log_port0 ();
   mk_log_if log_port1 ();
   mk_log_if log_writer ();
+  mk_log_if log_row_write0 ();
+  mk_log_if log_row_write1 ();
   mk_counter_if counters_port0 ();
   mk_counter_if counters_port1 ();
   mk_cache_control_if cache_control ();
@@ -64,9 +86,12 @@ module tb_regs;
       .log_port0(log_port0),
       .log_port1(log_port1),
       .log_writer(log_writer),
+      .log_row_write0(log_row_write0),
+      .log_row_write1(log_row_write1),
       .counters_port0(counters_port0),
       .counters_port1(counters_port1),
       .cache_control(cache_control),
+      .scatter_invalidate(scatter_invalidate),
       .clock_gating_enable(clock_gating_enable),
       .irq(irq)
   );
@@ -261,7 +286,8 @@ module tb_regs;
   int log_model_dropped;
   logic log_model_overflow;
 
-  task automatic drive_logs(input logic [LOG_SOURCES-1:0] valid, input log_entry_t entries[5]);
+  task automatic drive_logs(input logic [LOG_SOURCES-1:0] valid,
+                            input log_entry_t entries[LOG_SOURCES]);
     log_group_t group;
     int arriving;
     int space;
@@ -275,10 +301,16 @@ module tb_regs;
     log_port1.entry = entries[3];
     log_writer.valid = valid[4];
     log_writer.entry = entries[4];
+    log_row_write0.valid = valid[5];
+    log_row_write0.entry = entries[5];
+    log_row_write1.valid = valid[6];
+    log_row_write1.entry = entries[6];
     arriving = 0;
     for (int source = 0; source < LOG_SOURCES; source++) begin
       if (valid[source]) begin
-        group.entries.push_back(entries[source]);
+        automatic log_entry_t stored = entries[source];
+        stored.source = SOURCE_CODES[source];
+        group.entries.push_back(stored);
         arriving++;
       end
     end
@@ -299,12 +331,15 @@ module tb_regs;
     log_port0.valid = 1'b0;
     log_port1.valid = 1'b0;
     log_writer.valid = 1'b0;
+    log_row_write0.valid = 1'b0;
+    log_row_write1.valid = 1'b0;
   endtask
 
+  // the block stamps the source code whatever the unit sends
   function automatic log_entry_t random_log_entry(int source);
     log_entry_t entry;
     entry.code = log_code_e'($urandom_range(8, 1));
-    entry.source = 4'(source);
+    entry.source = source < 5 ? 4'(source) : 4'($urandom);
     entry.seq = $urandom;
     entry.detail = {$urandom, $urandom};
     return entry;
@@ -349,7 +384,7 @@ module tb_regs;
 
   // counter pulses and model
 
-  longint unsigned counter_model[4];
+  longint unsigned counter_model[COUNTERS];
 
   task automatic clear_counter_pulses();
     counters_port0.read_beat = 1'b0;
@@ -360,9 +395,11 @@ module tb_regs;
     counters_port1.coalesced = 1'b0;
     counters_port0.stall = 1'b0;
     counters_port1.stall = 1'b0;
+    counters_port0.row_written = 1'b0;
+    counters_port1.row_written = 1'b0;
   endtask
 
-  task automatic drive_counters(input logic [7:0] pulses);
+  task automatic drive_counters(input logic [9:0] pulses);
     counters_port0.read_beat = pulses[0];
     counters_port1.read_beat = pulses[1];
     counters_port0.cache_hit = pulses[2];
@@ -371,10 +408,13 @@ module tb_regs;
     counters_port1.coalesced = pulses[5];
     counters_port0.stall = pulses[6];
     counters_port1.stall = pulses[7];
+    counters_port0.row_written = pulses[8];
+    counters_port1.row_written = pulses[9];
     counter_model[0] += 64 * (longint'(pulses[0]) + longint'(pulses[1]));
     counter_model[1] += longint'(pulses[2]) + longint'(pulses[3]);
     counter_model[2] += longint'(pulses[4]) + longint'(pulses[5]);
     counter_model[3] += longint'(pulses[6]) + longint'(pulses[7]);
+    counter_model[4] += longint'(pulses[8]) + longint'(pulses[9]);
     @(negedge clk);
     clear_counter_pulses();
   endtask
@@ -383,9 +423,9 @@ module tb_regs;
   task automatic check_counters();
     logic [31:0] low;
     logic [31:0] high;
-    for (int counter = 0; counter < 4; counter++) begin
-      read_register(REG_COUNT_BYTES_LO + 16'(8 * counter), low);
-      read_register(REG_COUNT_BYTES_HI + 16'(8 * counter), high);
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      read_register(COUNT_LOW_REGISTERS[counter], low);
+      read_register(COUNT_LOW_REGISTERS[counter] + 16'h4, high);
       if ({high, low} !== counter_model[counter]) begin
         $fatal(1, "counter %0d reads %h, expected %h", counter, {high, low},
                counter_model[counter]);
@@ -425,7 +465,7 @@ module tb_regs;
     log_model_count = 0;
     log_model_dropped = 0;
     log_model_overflow = 1'b0;
-    for (int counter = 0; counter < 4; counter++) counter_model[counter] = 0;
+    for (int counter = 0; counter < COUNTERS; counter++) counter_model[counter] = 0;
     irq_model = '0;
     irq_enable_model = '0;
   endtask
@@ -451,6 +491,8 @@ module tb_regs;
     for (int counter = 0; counter < 8; counter++) begin
       expect_register(REG_COUNT_BYTES_LO + 16'(4 * counter), 32'h0);
     end
+    expect_register(REG_COUNT_ROWS_WRITTEN_LO, 32'h0);
+    expect_register(REG_COUNT_ROWS_WRITTEN_HI, 32'h0);
     expect_register(REG_CACHE_CONTROL, 32'h0000_FF00);
     expect_register(REG_CACHE_STATUS, 32'h0);
     expect_register(REG_POWER_CONTROL, 32'h1);
@@ -478,7 +520,6 @@ module tb_regs;
         16'h0088,
         16'h008C,
         16'h00B4,
-        16'h00BC,
         16'h00CC,
         16'h00D8,
         16'h0100,
@@ -513,6 +554,8 @@ module tb_regs;
         REG_COUNT_COALESCED_HI,
         REG_COUNT_STALLS_LO,
         REG_COUNT_STALLS_HI,
+        REG_COUNT_ROWS_WRITTEN_LO,
+        REG_COUNT_ROWS_WRITTEN_HI,
         REG_CACHE_STATUS,
         REG_POWER_STATUS
     };
@@ -793,6 +836,23 @@ module tb_regs;
       @(negedge clk);
       if (cache_control.invalidate) $fatal(1, "invalidate without bit 0");
     end
+    // the start of a scatter-add job invalidates in the same cycle
+    scatter_invalidate = 1'b1;
+    #1;
+    if (!cache_control.invalidate) $fatal(1, "scatter start without invalidate");
+    @(negedge clk);
+    scatter_invalidate = 1'b0;
+    #1;
+    if (cache_control.invalidate) $fatal(1, "invalidate after the scatter start");
+    fork
+      write_register(REG_CACHE_INVALIDATE, 32'h1);
+      begin
+        while (!cache_control.invalidate) @(negedge clk);
+        scatter_invalidate = 1'b1;
+        @(negedge clk);
+        scatter_invalidate = 1'b0;
+      end
+    join
     write_register(REG_POWER_CONTROL, 32'h0);
     if (clock_gating_enable) $fatal(1, "clock gating still enabled");
     expect_register(REG_POWER_CONTROL, 32'h0);
@@ -803,12 +863,13 @@ module tb_regs;
   endtask
 
   task automatic test_log();
-    log_entry_t entries[5];
-    logic [4:0] valid;
+    log_entry_t entries[LOG_SOURCES];
+    logic [LOG_SOURCES-1:0] valid;
     // single entries in order
-    for (int index = 0; index < 6; index++) begin
-      for (int source = 0; source < 5; source++) entries[source] = random_log_entry(source);
-      valid = 5'b00001 << (index % 5);
+    for (int index = 0; index < 8; index++) begin
+      for (int source = 0; source < LOG_SOURCES; source++)
+      entries[source] = random_log_entry(source);
+      valid = LOG_SOURCES'(1) << (index % LOG_SOURCES);
       drive_logs(valid, entries);
     end
     repeat (3) @(negedge clk);
@@ -822,8 +883,9 @@ module tb_regs;
     check_log_status();
     // bursts from every source until the log overflows
     for (int burst = 0; burst < 12; burst++) begin
-      for (int source = 0; source < 5; source++) entries[source] = random_log_entry(source);
-      valid = 5'($urandom) | 5'b00001;
+      for (int source = 0; source < LOG_SOURCES; source++)
+      entries[source] = random_log_entry(source);
+      valid = LOG_SOURCES'($urandom) | LOG_SOURCES'(1);
       drive_logs(valid, entries);
     end
     repeat (3) @(negedge clk);
@@ -831,8 +893,9 @@ module tb_regs;
     // pops and reads mixed with more traffic
     for (int round = 0; round < 200; round++) begin
       if ($urandom_range(2) == 0) begin
-        for (int source = 0; source < 5; source++) entries[source] = random_log_entry(source);
-        valid = 5'($urandom);
+        for (int source = 0; source < LOG_SOURCES; source++)
+        entries[source] = random_log_entry(source);
+        valid = LOG_SOURCES'($urandom);
         drive_logs(valid, entries);
         repeat (3) @(negedge clk);
       end else begin
@@ -857,8 +920,8 @@ module tb_regs;
     pop_log();
     check_log_status();
     // the dropped count saturates
-    for (int index = 0; index < 5; index++) entries[index] = random_log_entry(index);
-    for (int burst = 0; burst < 7; burst++) drive_logs(5'b11111, entries);
+    for (int index = 0; index < LOG_SOURCES; index++) entries[index] = random_log_entry(index);
+    for (int burst = 0; burst < 7; burst++) drive_logs('1, entries);
     repeat (3) @(negedge clk);
     check_log_status();
     write_register(REG_LOG_STATUS, 32'h100, 1'b0, 4'b0001);
@@ -876,16 +939,16 @@ module tb_regs;
   endtask
 
   task automatic test_dropped_saturation();
-    log_entry_t entries[5];
-    for (int index = 0; index < 5; index++) entries[index] = random_log_entry(index);
-    for (int burst = 0; burst < 7; burst++) drive_logs(5'b11111, entries);
+    log_entry_t entries[LOG_SOURCES];
+    for (int index = 0; index < LOG_SOURCES; index++) entries[index] = random_log_entry(index);
+    for (int burst = 0; burst < 7; burst++) drive_logs('1, entries);
     repeat (3) @(negedge clk);
     // 65,535 drops would take too long at five a cycle, so the count is preset near the top
     force dut.error_log.dropped = 16'hFFFC;
     @(negedge clk);
     release dut.error_log.dropped;
     log_model_dropped = 32'hFFFC;
-    drive_logs(5'b11111, entries);
+    drive_logs('1, entries);
     repeat (3) @(negedge clk);
     log_model_dropped = 32'hFFFF;
     check_log_status();
@@ -903,32 +966,34 @@ module tb_regs;
   task automatic test_counters();
     clear_counter_pulses();
     for (int round = 0; round < 20; round++) begin
-      repeat ($urandom_range(200, 1)) drive_counters(8'($urandom));
+      repeat ($urandom_range(200, 1)) drive_counters(10'($urandom));
       clear_counter_pulses();
       repeat (3) @(negedge clk);
       check_counters();
     end
     // carry into the high word, with the low word preset near the top
-    for (int counter = 0; counter < 4; counter++) begin
+    for (int counter = 0; counter < COUNTERS; counter++) begin
       case (counter)
         0: force dut.g_counter[0].event_counter.low = 32'hFFFF_FF00;
         1: force dut.g_counter[1].event_counter.low = 32'hFFFF_FFF0;
         2: force dut.g_counter[2].event_counter.low = 32'hFFFF_FFF0;
-        default: force dut.g_counter[3].event_counter.low = 32'hFFFF_FFF0;
+        3: force dut.g_counter[3].event_counter.low = 32'hFFFF_FFF0;
+        default: force dut.g_counter[4].event_counter.low = 32'hFFFF_FFF0;
       endcase
       @(negedge clk);
       case (counter)
         0: release dut.g_counter[0].event_counter.low;
         1: release dut.g_counter[1].event_counter.low;
         2: release dut.g_counter[2].event_counter.low;
-        default: release dut.g_counter[3].event_counter.low;
+        3: release dut.g_counter[3].event_counter.low;
+        default: release dut.g_counter[4].event_counter.low;
       endcase
       counter_model[counter] = {
         counter_model[counter][63:32], counter == 0 ? 32'hFFFF_FF00 : 32'hFFFF_FFF0
       };
     end
     for (int round = 0; round < 3; round++) begin
-      repeat (40) drive_counters(8'hFF);
+      repeat (40) drive_counters(10'h3FF);
       clear_counter_pulses();
       repeat (3) @(negedge clk);
       check_counters();
@@ -943,7 +1008,7 @@ module tb_regs;
         begin
           @(negedge clk);
           at_read = counter_model[3];
-          repeat (10) drive_counters(8'hC0);
+          repeat (10) drive_counters(10'h0C0);
           clear_counter_pulses();
         end
       join
@@ -963,7 +1028,7 @@ module tb_regs;
       history.push_back(counter_model[3]);
       fork
         repeat (16) begin
-          drive_counters(8'hC0);
+          drive_counters(10'h0C0);
           history.push_back(counter_model[3]);
         end
         begin
@@ -977,10 +1042,15 @@ module tb_regs;
       if (!found) $fatal(1, "stall counter read %h during a carry", {high, low});
       check_counters();
     end
+    // a stop keeps every count
+    apb_hold = 1'b1;
+    repeat (4) @(negedge clk);
+    apb_hold = 1'b0;
+    check_counters();
     write_register(REG_COUNT_CLEAR, 32'h2);
     check_counters();
     write_register(REG_COUNT_CLEAR, 32'h1);
-    for (int counter = 0; counter < 4; counter++) counter_model[counter] = 0;
+    for (int counter = 0; counter < COUNTERS; counter++) counter_model[counter] = 0;
     check_counters();
   endtask
 
@@ -1152,6 +1222,9 @@ module tb_regs;
     log_port0.valid = 1'b0;
     log_port1.valid = 1'b0;
     log_writer.valid = 1'b0;
+    log_row_write0.valid = 1'b0;
+    log_row_write1.valid = 1'b0;
+    scatter_invalidate = 1'b0;
     clear_counter_pulses();
     next_abort_result = ABORT_TAKEN;
     abort_delay = 0;
