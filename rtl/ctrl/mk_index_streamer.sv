@@ -33,6 +33,8 @@ module mk_index_streamer
   // per-slot job fields
   logic [JOB_SLOTS-1:0] wide;
   logic [JOB_SLOTS-1:0] weighted;
+  logic [JOB_SLOTS-1:0] mean;
+  logic [JOB_SLOTS-1:0] scatter;
   logic [JOB_SLOTS-1:0] range_abort;
   logic [JOB_SLOTS-1:0] no_bags;
   logic [JOB_SLOTS-1:0][ROW_COUNT_WIDTH-1:0] rows;
@@ -40,6 +42,8 @@ module mk_index_streamer
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot_fields
     assign wide[slot] = jobs.job[slot].index64;
     assign weighted[slot] = jobs.job[slot].pool == POOL_WEIGHTED_SUM;
+    assign mean[slot] = jobs.job[slot].pool == POOL_MEAN;
+    assign scatter[slot] = jobs.job[slot].scatter;
     assign range_abort[slot] = jobs.job[slot].range_rule == RANGE_ABORT;
     assign no_bags[slot] = jobs.job[slot].bags == '0;
     assign rows[slot] = jobs.job[slot].table_desc.rows;
@@ -456,7 +460,7 @@ module mk_index_streamer
   assign credits[STREAM_OFFSET] = CREDIT_WIDTH'(count_credits);
   assign credits[STREAM_WEIGHT] = CREDIT_WIDTH'(weight_credits);
 
-  // bag forming
+  // bag forming, gather bags by the former and scatter-add indices by row port
   logic sequence_valid;
   slot_t sequence_slot;
   logic sequence_done;
@@ -468,44 +472,149 @@ module mk_index_streamer
   slot_t range_slot;
   logic [63:0] range_index;
   logic [JOB_SLOTS-1:0] former_holds;
+  logic [JOB_SLOTS-1:0] scatter_holds;
 
   assign sequence_valid = sequence_pointer != tail;
   assign sequence_slot  = order[sequence_pointer[SLOT_WIDTH-1:0]];
 
+  // each path starts a job only once the other has sent everything, so that at most one of them
+  // drives a port or pops a queue
+  logic gather_valid;
+  logic gather_done;
+  logic gather_count_pop;
+  logic [1:0] gather_index_pop;
+  logic [1:0] gather_weight_pop;
+  logic [JOB_SLOTS-1:0][1:0] gather_flagged;
+  logic gather_range_valid;
+  logic gather_range_stop;
+  slot_t gather_range_slot;
+  logic [63:0] gather_range_index;
+  logic scatter_valid;
+  logic scatter_done;
+  logic scatter_count_pop;
+  logic [1:0] scatter_index_pop;
+  logic [1:0] scatter_weight_pop;
+  logic [JOB_SLOTS-1:0][1:0] scatter_flagged;
+  logic scatter_range_valid;
+  logic scatter_range_stop;
+  slot_t scatter_range_slot;
+  logic [63:0] scatter_range_index;
+
+  assign gather_valid  = sequence_valid && !scatter[sequence_slot] && scatter_holds == '0;
+  assign scatter_valid = sequence_valid && scatter[sequence_slot] && former_holds == '0;
+
+  mk_bag_if gather_port0 ();
+  mk_bag_if gather_port1 ();
+  mk_bag_if scatter_port0 ();
+  mk_bag_if scatter_port1 ();
+
   mk_index_streamer_former u_former (
       .clk(clk),
       .rst_n(rst_n),
-      .job_valid(sequence_valid),
+      .job_valid(gather_valid),
       .job_slot(sequence_slot),
       .job_bags(jobs.job[sequence_slot].bags),
       .job_output_base(jobs.job[sequence_slot].output_base),
       .job_output_stride(jobs.job[sequence_slot].output_stride),
-      .job_done(sequence_done),
+      .job_done(gather_done),
       .weighted(weighted),
       .range_abort(range_abort),
       .stop(stop),
       .count_valid(count_head != '0),
       .count_value(count_value),
-      .count_pop(count_pop),
+      .count_pop(gather_count_pop),
       .index_count(index_head),
       .index_entry(index_entry),
       .index_flag(index_flag),
-      .index_pop(index_pop),
+      .index_pop(gather_index_pop),
       .weight_count(weight_head),
       .weight_entry(weight_entry),
-      .weight_pop(weight_pop),
-      .port0(port0),
-      .port1(port1),
+      .weight_pop(gather_weight_pop),
+      .port0(gather_port0),
+      .port1(gather_port1),
       .empty_bags(empty_bags),
       .bags_sent(bags_sent),
-      .rows_flagged(rows_flagged),
+      .rows_flagged(gather_flagged),
       .log_free(log_free),
-      .range_valid(range_valid),
-      .range_stop(range_stop),
-      .range_slot(range_slot),
-      .range_index(range_index),
+      .range_valid(gather_range_valid),
+      .range_stop(gather_range_stop),
+      .range_slot(gather_range_slot),
+      .range_index(gather_range_index),
       .holds(former_holds)
   );
+
+  mk_index_streamer_scatter u_scatter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(scatter_valid),
+      .job_slot(sequence_slot),
+      .job_bags(jobs.job[sequence_slot].bags),
+      .job_output_base(jobs.job[sequence_slot].output_base),
+      .job_output_stride(jobs.job[sequence_slot].output_stride),
+      .job_weighted(weighted[sequence_slot]),
+      .job_mean(mean[sequence_slot]),
+      .job_range_abort(range_abort[sequence_slot]),
+      .job_done(scatter_done),
+      .stop(stop),
+      .count_valid(count_head != '0),
+      .count_value(count_value),
+      .count_pop(scatter_count_pop),
+      .index_count(index_head),
+      .index_entry(index_entry),
+      .index_flag(index_flag),
+      .index_pop(scatter_index_pop),
+      .weight_count(weight_head),
+      .weight_entry(weight_entry),
+      .weight_pop(scatter_weight_pop),
+      .port0(scatter_port0),
+      .port1(scatter_port1),
+      .rows_flagged(scatter_flagged),
+      .log_free(log_free),
+      .range_valid(scatter_range_valid),
+      .range_stop(scatter_range_stop),
+      .range_slot(scatter_range_slot),
+      .range_index(scatter_range_index),
+      .holds(scatter_holds)
+  );
+
+  assign sequence_done = gather_done || scatter_done;
+  assign count_pop = gather_count_pop || scatter_count_pop;
+  assign index_pop = gather_index_pop | scatter_index_pop;
+  assign weight_pop = gather_weight_pop | scatter_weight_pop;
+  assign rows_flagged = gather_flagged | scatter_flagged;
+  assign range_valid = gather_range_valid || scatter_range_valid;
+  assign range_stop = gather_range_stop || scatter_range_stop;
+  assign range_slot = scatter_range_valid ? scatter_range_slot : gather_range_slot;
+  assign range_index = scatter_range_valid ? scatter_range_index : gather_range_index;
+
+  // port outputs of the path that holds them
+  assign port0.header_valid = gather_port0.header_valid || scatter_port0.header_valid;
+  assign port0.header = scatter_port0.header_valid ? scatter_port0.header : gather_port0.header;
+  assign port0.record_valid = gather_port0.record_valid | scatter_port0.record_valid;
+  assign port0.record[0] = scatter_port0.record_valid != '0 ? scatter_port0.record[0] :
+      gather_port0.record[0];
+  assign port0.record[1] = scatter_port0.record_valid != '0 ? scatter_port0.record[1] :
+      gather_port0.record[1];
+  assign port1.header_valid = gather_port1.header_valid || scatter_port1.header_valid;
+  assign port1.header = scatter_port1.header_valid ? scatter_port1.header : gather_port1.header;
+  assign port1.record_valid = gather_port1.record_valid | scatter_port1.record_valid;
+  assign port1.record[0] = scatter_port1.record_valid != '0 ? scatter_port1.record[0] :
+      gather_port1.record[0];
+  assign port1.record[1] = scatter_port1.record_valid != '0 ? scatter_port1.record[1] :
+      gather_port1.record[1];
+
+  assign gather_port0.header_ready = port0.header_ready;
+  assign gather_port0.record_ready = port0.record_ready;
+  assign gather_port0.queued_rows = port0.queued_rows;
+  assign gather_port1.header_ready = port1.header_ready;
+  assign gather_port1.record_ready = port1.record_ready;
+  assign gather_port1.queued_rows = port1.queued_rows;
+  assign scatter_port0.header_ready = port0.header_ready;
+  assign scatter_port0.record_ready = port0.record_ready;
+  assign scatter_port0.queued_rows = port0.queued_rows;
+  assign scatter_port1.header_ready = port1.header_ready;
+  assign scatter_port1.record_ready = port1.record_ready;
+  assign scatter_port1.queued_rows = port1.queued_rows;
 
   // reads in flight per slot
   logic [OUTSTANDING_WIDTH-1:0] in_flight[JOB_SLOTS];
@@ -536,6 +645,7 @@ module mk_index_streamer
       fetch_pointer[STREAM_OFFSET] != retire_pointer &&
       fetch_pointer[STREAM_INDEX] != retire_pointer &&
       fetch_pointer[STREAM_WEIGHT] != retire_pointer && !former_holds[retire_slot] &&
+      !scatter_holds[retire_slot] &&
       in_flight[retire_slot] == '0 && count_drained[retire_slot] &&
       index_drained[retire_slot] && weight_drained[retire_slot] &&
       !(array_beat_valid && beat_known && arrived_slot == retire_slot) &&
@@ -657,6 +767,7 @@ module mk_index_streamer
   assign events.bags_written = '0;
   assign events.read_error = '0;
   assign events.write_error = '0;
+  assign events.port_done = '0;
 
   // activity
   always_comb begin

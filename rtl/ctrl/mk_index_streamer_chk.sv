@@ -55,6 +55,17 @@ module mk_index_streamer_chk
     input slot_t       count_head_slot,
     input slot_t       sequence_slot,
 
+    // scatter-add path
+    input logic [JOB_SLOTS-1:0] scatter,
+    input logic [1:0] gather_active,
+    input logic [1:0] scatter_header_valid,
+    input logic [1:0][1:0] scatter_record_valid,
+    input logic scatter_idle,
+    input logic group_load,
+    input logic [1:0] group_valid,
+    input logic [1:0] group_port,
+    input logic [1:0][ROW_COUNT_WIDTH-1:0] group_row,
+
     input logic outstanding,
     input logic busy
 );
@@ -188,6 +199,158 @@ module mk_index_streamer_chk
   activity :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) outstanding |-> busy);
 
+  // scatter-add streams
+  bag_header_t   header[2];
+  index_record_t record[2] [2];
+
+  assign header[0] = header0;
+  assign header[1] = header1;
+  assign record[0][0] = record00;
+  assign record[0][1] = record01;
+  assign record[1][0] = record10;
+  assign record[1][1] = record11;
+
+  logic [JOB_SLOTS-1:0][1:0] stream_ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_ended <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (scatter_header_valid[port] && header_ready[port] && header[port].stream_end) begin
+          stream_ended[header[port].slot][port] <= 1'b1;
+        end
+      end
+      if (start_valid && start_ready) stream_ended[start_slot] <= '0;
+    end
+  end
+
+  // rows expected on each port, in the order the indices were taken
+  logic [ROW_COUNT_WIDTH-1:0] expected_rows[2][$];
+  logic [2:0] open_bags[2];
+  logic [BAG_NUMBER_WIDTH-1:0] last_number[2];
+  logic [1:0] numbered;
+  logic [1:0] ending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < 2; port++) begin
+        expected_rows[port].delete();
+        open_bags[port] <= '0;
+      end
+      numbered <= '0;
+      ending   <= '0;
+    end else begin
+      if (group_load) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (group_valid[lane]) expected_rows[group_port[lane]].push_back(group_row[lane]);
+        end
+      end
+      for (int port = 0; port < 2; port++) begin
+        logic [2:0] change;
+        change = 3'(scatter_header_valid[port] && header_ready[port]);
+        if (scatter_header_valid[port] && header_ready[port]) begin
+          if (header[port].stream_end) begin
+            numbered[port] <= 1'b0;
+            ending[port]   <= 1'b1;
+          end else begin
+            numbered[port] <= 1'b1;
+            last_number[port] <= header[port].number;
+          end
+        end
+        if (record_ready[port]) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (scatter_record_valid[port][lane]) begin
+              if (record[port][lane].last) change -= 3'd1;
+              if (record[port][lane].terminate) ending[port] <= 1'b0;
+              if (!record[port][lane].terminate) begin
+                assert (expected_rows[port].size() != 0 &&
+                        expected_rows[port][0] == record[port][lane].row)
+                else $error("scatter record on port %0d out of index order", port);
+                if (expected_rows[port].size() != 0) void'(expected_rows[port].pop_front());
+              end
+            end
+          end
+        end
+        open_bags[port] <= open_bags[port] + change;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_scatter_slot
+    stream_end_at_retire :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        retired[slot] && scatter[slot] |-> stream_ended[slot] == 2'b11);
+  end
+
+  // once the scatter-add path is idle, every header has had its last and every row has gone
+  bags_closed_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      scatter_idle |-> open_bags[0] == '0 && open_bags[1] == '0 &&
+      expected_rows[0].size() == 0 && expected_rows[1].size() == 0);
+
+  // every scatter-add record goes to the port of its row
+  logic [1:0][1:0] port_matches;
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        port_matches[port][lane] = !scatter_record_valid[port][lane] ||
+            record[port][lane].terminate || row_port(64'(record[port][lane].row)) == 1'(port);
+      end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_scatter_port
+    paths_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !(gather_active[port] && (scatter_header_valid[port] ||
+                                  scatter_record_valid[port] != 2'b00)));
+
+    scatter_header_of_scatter_job :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_header_valid[port] |-> scatter[header[port].slot] &&
+        (header[port].stream_end || header[port].count != '0));
+
+    bag_numbers_rise :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_header_valid[port] && header_ready[port] && !header[port].stream_end &&
+        numbered[port] |-> header[port].number > last_number[port]);
+
+    // a record needs its bag header no later than itself, and each header gets one last
+    record_after_header :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_record_valid[port] != 2'b00 && record_ready[port] |->
+        open_bags[port] != '0 || (scatter_header_valid[port] && header_ready[port]));
+
+    // each open bag has a record in the port queue or the record register
+    open_bags_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) open_bags[port] <= 3'd5);
+
+    scatter_record_port :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) &port_matches[port]);
+
+    scatter_records_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !(scatter_record_valid[port][0] && record[port][0].out_of_range) &&
+        !(scatter_record_valid[port][1] && record[port][1].out_of_range));
+
+    stream_end_once :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_header_valid[port] && header[port].stream_end |->
+        !stream_ended[header[port].slot][port]);
+
+    // the terminate record follows every bag of the job, and no bag follows the stream end
+    terminate_after_stream_end :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_record_valid[port] != 2'b00 && record_ready[port] && record[port][0].terminate |->
+        ending[port] && open_bags[port] == 3'd1 && scatter_record_valid[port] == 2'b01);
+
+    no_bag_after_stream_end :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        scatter_header_valid[port] && header_ready[port] |-> !ending[port]);
+  end
+
 endmodule
 
 bind mk_index_streamer mk_index_streamer_chk #(
@@ -232,10 +395,22 @@ bind mk_index_streamer mk_index_streamer_chk #(
     .index_head_slot(u_index_queue.head0.slot),
     .weight_pop(weight_pop),
     .weight_head_slot(u_weight_queue.head0.slot),
-    .current_slot(u_former.current.slot),
+    .current_slot(scatter_index_pop != '0 ? sequence_slot : u_former.current.slot),
     .count_pop(count_pop),
     .count_head_slot(u_count_queue.head0.slot),
     .sequence_slot(sequence_slot),
+    .scatter(scatter),
+    .gather_active({
+      gather_port1.header_valid || gather_port1.record_valid != 2'b00,
+      gather_port0.header_valid || gather_port0.record_valid != 2'b00
+    }),
+    .scatter_header_valid({scatter_port1.header_valid, scatter_port0.header_valid}),
+    .scatter_record_valid({scatter_port1.record_valid, scatter_port0.record_valid}),
+    .scatter_idle(scatter_holds == '0),
+    .group_load(u_scatter.stage_load),
+    .group_valid(u_scatter.group.valid),
+    .group_port(u_scatter.group.port),
+    .group_row(u_scatter.group.row),
     .outstanding(outstanding),
     .busy(busy)
 );

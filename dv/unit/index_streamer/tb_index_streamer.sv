@@ -18,6 +18,15 @@ module tb_index_streamer;
     ERROR_ARRAY
   } error_e;
 
+  // one record a scatter-add job owes a port
+  typedef struct {
+    int bag;
+    longint unsigned position;
+    longint unsigned row;
+    logic [31:0] weight;
+    bit last;
+  } scatter_record_t;
+
   class job_c;
     int number;
     int slot;
@@ -67,6 +76,16 @@ module tb_index_streamer;
     longint first_record_cycle;
     longint last_record_cycle;
     longint records;
+
+    // scatter-add streams per port, from the model, and how far each has been seen
+    scatter_record_t expected[2][$];
+    int expected_bags[2][$];
+    longint unsigned range_indices[$];
+    int record_seen[2];
+    int bag_seen[2];
+    bit port_cut[2];
+    int stream_ends[2];
+    int terminates[2];
 
     function new(int job_number);
       number = job_number;
@@ -155,6 +174,7 @@ module tb_index_streamer;
   int queued_rows_range = 4;
   int queued_rows_hold = 8;
   bit check_choice = 1'b1;
+  int port_ready_percent[2] = '{100, 100};
 
   // bench state
   job_c all_jobs[int];
@@ -171,6 +191,9 @@ module tb_index_streamer;
   int seen_empty;
   int seen_ties;
   int seen_port[3];
+  int seen_scatter_records;
+  int seen_stream_ends;
+  int seen_cuts;
   logic [255:0] memory[longint unsigned];
   bit error_beats[longint unsigned];
   read_t reads[4][$];
@@ -303,6 +326,34 @@ module tb_index_streamer;
     return job;
   endfunction
 
+  // a scatter-add job, with some bags whose in-range indices all hash to one port
+  function automatic job_c make_scatter_job(int bags, int max_pool, int empty_percent, bit wide,
+                                            pool_mode_e pool, range_rule_e rule, int oor_percent,
+                                            int one_port_percent);
+    job_c job;
+    longint unsigned rows;
+    job = make_job(bags, max_pool, empty_percent, wide, pool == POOL_WEIGHTED_SUM, rule,
+                   oor_percent);
+    job.desc.scatter = 1'b1;
+    job.desc.pool = pool;
+    rows = 64'(job.desc.table_desc.rows);
+    for (int bag = 0; bag < bags; bag++) begin
+      int target;
+      if ($urandom_range(0, 99) >= one_port_percent) continue;
+      target = $urandom_range(0, 1);
+      for (longint unsigned record = 0; record < job.bag_count(bag); record++) begin
+        int position;
+        longint unsigned value;
+        position = int'(job.offsets[bag] + record - job.first_position);
+        value = job.indices[position];
+        if (value < rows && int'(^value) != target && (value ^ 64'd1) < rows) begin
+          job.indices[position] = value ^ 64'd1;
+        end
+      end
+    end
+    return job;
+  endfunction
+
   function automatic void find_range_error(job_c job);
     if (job.desc.range_rule != RANGE_ABORT) return;
     for (int bag = 0; bag < job.bags; bag++) begin
@@ -317,6 +368,73 @@ module tb_index_streamer;
           return;
         end
       end
+    end
+  endfunction
+
+  // FP32 reciprocal of a bag count, rounded to nearest even from the double quotient; for a
+  // quotient, double then single rounding equals single rounding because 53 >= 2 x 24 + 2
+  function automatic logic [31:0] reciprocal(longint unsigned count);
+    logic [63:0] bits;
+    logic [52:0] significand;
+    logic [24:0] kept;
+    logic [10:0] exponent;
+    bits = $realtobits(1.0 / real'(count));
+    exponent = bits[62:52];
+    significand = {1'b1, bits[51:0]};
+    kept = {1'b0, significand[52:29]};
+    if (significand[28] && (significand[27:0] != '0 || kept[0])) kept = kept + 25'd1;
+    if (kept[24]) begin
+      kept = kept >> 1;
+      exponent = exponent + 11'd1;
+    end
+    return {1'b0, 8'(exponent - 11'd1023 + 11'd127), kept[22:0]};
+  endfunction
+
+  function automatic void scatter_model(job_c job);
+    int bags;
+    bit cut;
+    bags = job.error == ERROR_OFFSET ? job.error_bag : job.bags;
+    cut = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      job.expected[port].delete();
+      job.expected_bags[port].delete();
+    end
+    job.range_indices.delete();
+    for (int bag = 0; bag < bags && !cut; bag++) begin
+      longint unsigned count;
+      count = job.bag_count(bag);
+      for (longint unsigned record = 0; record < count; record++) begin
+        longint unsigned position;
+        longint unsigned index;
+        scatter_record_t entry;
+        bit port;
+        position = job.offsets[bag] + record;
+        index = index_at(job, position);
+        if (job.out_of_range(index)) begin
+          if (job.desc.range_rule == RANGE_ABORT) begin
+            cut = 1'b1;
+            break;
+          end
+          job.range_indices.push_back(index);
+          continue;
+        end
+        port = ^index;
+        entry.bag = bag;
+        entry.position = position;
+        entry.row = index;
+        if (job.desc.pool == POOL_WEIGHTED_SUM) entry.weight = weight_at(job, position);
+        else if (job.desc.pool == POOL_MEAN) entry.weight = reciprocal(count);
+        else entry.weight = WEIGHT_ONE;
+        entry.last = 1'b0;
+        if (job.expected_bags[port].size() == 0 || job.expected_bags[port][$] != bag) begin
+          if (job.expected[port].size() != 0) job.expected[port][$].last = 1'b1;
+          job.expected_bags[port].push_back(bag);
+        end
+        job.expected[port].push_back(entry);
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (job.expected[port].size() != 0) job.expected[port][$].last = 1'b1;
     end
   endfunction
 
@@ -356,6 +474,7 @@ module tb_index_streamer;
     find_offset_error(job);
     store_job(job);
     if (job.error == ERROR_NONE) find_range_error(job);
+    if (job.desc.scatter) scatter_model(job);
     start_queue.push_back(job);
     phase_jobs.push_back(job);
   endtask
@@ -513,7 +632,7 @@ module tb_index_streamer;
           end
         end
         if (events.bags_discarded[slot] != 0 || events.bags_written[slot] != 0 ||
-            events.read_error[slot] || events.write_error[slot]) begin
+            events.read_error[slot] || events.write_error[slot] || events.port_done[slot]) begin
           $fatal(1, "streamer drove a field it does not own");
         end
       end
@@ -699,6 +818,10 @@ module tb_index_streamer;
     job = slot_job[value.slot];
     if (job == null || !job.started) $fatal(1, "header for idle slot %0d", value.slot);
     if (job.stream_done_count != 0) $fatal(1, "header of job %0d after stream done", job.number);
+    if (job.desc.scatter) begin
+      take_scatter_header(job, port, value);
+      return;
+    end
     bag = int'(value.number);
     if (bag >= job.bags || job.bag_sent[bag]) begin
       $fatal(1, "job %0d bag %0d sent twice or beyond the job", job.number, bag);
@@ -729,6 +852,84 @@ module tb_index_streamer;
     seen_port[port]++;
   endtask
 
+  localparam logic [31:0] STREAM_END_BAG = 32'hFFFF_FFFF;
+
+  task automatic take_scatter_header(job_c job, int port, bag_header_t value);
+    int bag;
+    if (port == 2) $fatal(1, "job %0d sent a scatter-add bag to the output writer", job.number);
+    if (value.stream_end) begin
+      if (job.stream_ends[port] != 0) $fatal(1, "job %0d ended twice on port %0d", job.number, port);
+      if (!job.stopped() && job.bag_seen[port] != job.expected_bags[port].size()) begin
+        $fatal(1, "job %0d ended port %0d after %0d of %0d bags", job.number, port,
+               job.bag_seen[port], job.expected_bags[port].size());
+      end
+      job.stream_ends[port]++;
+      seen_stream_ends++;
+      port_open[port].push_back('{job: 16'(job.number), bag: STREAM_END_BAG});
+      return;
+    end
+    if (job.stream_ends[port] != 0) $fatal(1, "job %0d bag after its stream end", job.number);
+    if (job.bag_seen[port] >= job.expected_bags[port].size()) begin
+      $fatal(1, "job %0d port %0d got bag %0d beyond its %0d bags", job.number, port,
+             value.number, job.expected_bags[port].size());
+    end
+    bag = job.expected_bags[port][job.bag_seen[port]];
+    if (int'(value.number) != bag || 64'(value.count) != job.bag_count(bag) ||
+        value.output_address != ADDR_WIDTH'(64'(job.desc.output_base) +
+                                             longint'(bag) * 64'(job.desc.output_stride))) begin
+      $fatal(1, "job %0d port %0d header bag %0d count %0d address %h, expected bag %0d",
+             job.number, port, value.number, value.count, value.output_address, bag);
+    end
+    if (job.port_cut[port]) $fatal(1, "job %0d port %0d got a bag after a cut", job.number, port);
+    job.bag_seen[port]++;
+    job.headers++;
+    seen_port[port]++;
+    port_open[port].push_back('{job: 16'(job.number), bag: 32'(bag)});
+  endtask
+
+  task automatic take_scatter_record(job_c job, int port, int bag, index_record_t value);
+    scatter_record_t entry;
+    if (bag == int'(STREAM_END_BAG)) begin
+      if (!value.terminate || !value.last) begin
+        $fatal(1, "job %0d port %0d stream end without its terminate record", job.number, port);
+      end
+      job.terminates[port]++;
+      seen_terminate++;
+      void'(port_open[port].pop_front());
+      return;
+    end
+    if (value.terminate || value.out_of_range) begin
+      $fatal(1, "job %0d port %0d record terminate %0d out of range %0d inside bag %0d",
+             job.number, port, value.terminate, value.out_of_range, bag);
+    end
+    if (job.record_seen[port] >= job.expected[port].size()) begin
+      $fatal(1, "job %0d port %0d record %h beyond its %0d records", job.number, port, value.row,
+             job.expected[port].size());
+    end
+    entry = job.expected[port][job.record_seen[port]];
+    if (entry.bag != bag || value.row != ROW_COUNT_WIDTH'(entry.row) ||
+        value.weight != entry.weight) begin
+      $fatal(1, "job %0d port %0d bag %0d record row %h weight %h, expected bag %0d row %h %h",
+             job.number, port, bag, value.row, value.weight, entry.bag, entry.row, entry.weight);
+    end
+
+    // a stop may end a bag early, and then nothing more of the job comes on that port
+    if (value.last != entry.last) begin
+      if (!value.last || !job.stopped()) begin
+        $fatal(1, "job %0d port %0d bag %0d record %0d last %0d, expected %0d", job.number, port,
+               bag, job.record_seen[port], value.last, entry.last);
+      end
+      job.port_cut[port] = 1'b1;
+      seen_cuts++;
+    end
+    job.record_seen[port]++;
+    seen_scatter_records++;
+    job.records++;
+    if (job.first_record_cycle < 0) job.first_record_cycle = cycle;
+    job.last_record_cycle = cycle;
+    if (value.last) void'(port_open[port].pop_front());
+  endtask
+
   task automatic take_record(int port, index_record_t value);
     job_c job;
     int bag;
@@ -738,6 +939,10 @@ module tb_index_streamer;
     if (port_open[port].size() == 0) $fatal(1, "record on port %0d with no open bag", port);
     job = all_jobs[int'(port_open[port][0].job)];
     bag = int'(port_open[port][0].bag);
+    if (job.desc.scatter) begin
+      take_scatter_record(job, port, bag, value);
+      return;
+    end
     if (value.terminate) begin
       if (!value.last) $fatal(1, "terminate record without last");
       if (!job.stopped()) $fatal(1, "job %0d bag %0d terminated without a cause", job.number, bag);
@@ -799,7 +1004,9 @@ module tb_index_streamer;
       for (int port = 0; port < 2; port++) begin
         // the port is chosen from queued_rows of the cycle before the header shows
         if (check_choice && header_valid[port] &&
-            (!header_was_valid[port] || header_was_accepted[port])) begin
+            (!header_was_valid[port] || header_was_accepted[port]) &&
+            !(slot_job[header[port].slot] != null && slot_job[header[port].slot].desc.scatter))
+        begin
           logic expected;
           expected = queued_rows_before[1] < queued_rows_before[0];
           if (queued_rows_before[1] == queued_rows_before[0]) seen_ties++;
@@ -823,8 +1030,11 @@ module tb_index_streamer;
       queued_rows_before <= queued_rows;
 
       for (int port = 0; port < 2; port++) begin
-        header_ready[port] <= $urandom_range(0, 99) < header_ready_percent;
-        record_ready[port] <= $urandom_range(0, 99) < record_ready_percent;
+        // a port at full speed draws nothing more, so the gather phases keep their stimulus
+        header_ready[port] <= $urandom_range(0, 99) < header_ready_percent &&
+            (port_ready_percent[port] >= 100 || $urandom_range(0, 99) < port_ready_percent[port]);
+        record_ready[port] <= $urandom_range(0, 99) < record_ready_percent &&
+            (port_ready_percent[port] >= 100 || $urandom_range(0, 99) < port_ready_percent[port]);
       end
       queued_rows_age++;
       if (queued_rows_age >= queued_rows_hold) begin
@@ -888,9 +1098,79 @@ module tb_index_streamer;
     return 1'b1;
   endfunction
 
+  function automatic bit is_prefix(longint unsigned part[$], longint unsigned whole[$]);
+    if (part.size() > whole.size()) return 1'b0;
+    foreach (part[index]) if (part[index] != whole[index]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic check_scatter_job(job_c job);
+    if (job.stream_done_count != 1) begin
+      $fatal(1, "job %0d stream done %0d times", job.number, job.stream_done_count);
+    end
+    if (job.bags_sent_events != 0) $fatal(1, "scatter-add job %0d counted bags sent", job.number);
+    for (int port = 0; port < 2; port++) begin
+      int records;
+      int bags;
+      if (job.stream_ends[port] != 1 || job.terminates[port] != 1) begin
+        $fatal(1, "job %0d port %0d stream end %0d times, terminate %0d times", job.number, port,
+               job.stream_ends[port], job.terminates[port]);
+      end
+      records = job.expected[port].size();
+      bags = job.expected_bags[port].size();
+      if ((!job.stopped() || (job.error == ERROR_INDEX && !job.aborted)) &&
+          (job.record_seen[port] != records || job.bag_seen[port] != bags ||
+           job.port_cut[port])) begin
+        $fatal(1, "job %0d port %0d took %0d of %0d records and %0d of %0d bags", job.number, port,
+               job.record_seen[port], records, job.bag_seen[port], bags);
+      end
+    end
+    if (job.rows_flagged_events != job.range_logs.size() && job.desc.range_rule == RANGE_ZERO) begin
+      $fatal(1, "job %0d rows_flagged %0d, range logs %0d", job.number, job.rows_flagged_events,
+             job.range_logs.size());
+    end
+    if (job.error == ERROR_INDEX && !job.aborted) begin
+      if (job.index_error_events != 1 || job.range_logs.size() != 1 ||
+          job.range_logs[0] != job.error_index || job.rows_flagged_events != 0) begin
+        $fatal(1, "job %0d index error reported %0d times, %0d logs", job.number,
+               job.index_error_events, job.range_logs.size());
+      end
+    end else begin
+      if (job.index_error_events != 0) $fatal(1, "job %0d unexpected index error", job.number);
+      if (job.stopped() ? !is_prefix(job.range_logs, job.range_indices) :
+          !same_list(job.range_logs, job.range_indices)) begin
+        $fatal(1, "job %0d range logs %0d, out-of-range indices %0d", job.number,
+               job.range_logs.size(), job.range_indices.size());
+      end
+    end
+    seen_flagged += job.range_logs.size();
+    if (job.error == ERROR_OFFSET) begin
+      if (job.offset_error_events != 1 || job.offset_logs.size() != 1 ||
+          job.offset_logs[0] != 64'(job.error_bag)) begin
+        $fatal(1, "job %0d offset error at bag %0d reported %0d times", job.number, job.error_bag,
+               job.offset_error_events);
+      end
+    end else if (job.offset_error_events != 0 || job.offset_logs.size() != 0) begin
+      $fatal(1, "job %0d unexpected offset error", job.number);
+    end
+    if (job.error == ERROR_ARRAY) begin
+      if (!job.array_error_sent) $fatal(1, "job %0d never read its error beat", job.number);
+      if (job.array_error_events != 1 || job.array_logs.size() != 1 ||
+          job.array_logs[0] != job.array_error_address) begin
+        $fatal(1, "job %0d array error reported %0d times", job.number, job.array_error_events);
+      end
+    end else if (job.array_error_events != 0 || job.array_logs.size() != 0) begin
+      $fatal(1, "job %0d unexpected array error", job.number);
+    end
+  endtask
+
   // end-of-phase checks of one job
   task automatic check_job(job_c job);
     int sent;
+    if (job.desc.scatter) begin
+      check_scatter_job(job);
+      return;
+    end
     sent = 0;
     if (job.stream_done_count != 1) begin
       $fatal(1, "job %0d stream done %0d times", job.number, job.stream_done_count);
@@ -1197,6 +1477,169 @@ module tb_index_streamer;
     if (rate < 1.8) $fatal(1, "record rate %0.3f below 1.8 a cycle", rate);
   endtask
 
+  function automatic pool_mode_e scatter_pool(int choice);
+    case (choice % 3)
+      0: return POOL_SUM;
+      1: return POOL_WEIGHTED_SUM;
+      default: return POOL_MEAN;
+    endcase
+  endfunction
+
+  task automatic phase_scatter_modes();
+    set_traffic(80, 70, 90, 10, 5, 100);
+    for (int index = 0; index < 12; index++) begin
+      submit(make_scatter_job($urandom_range(1, 60), $urandom_range(1, 40), 15, 1'(index / 3 % 2),
+                              scatter_pool(index), RANGE_ZERO, 8, 30));
+    end
+    run_phase("scatter_modes");
+  endtask
+
+  // gather and scatter-add jobs back to back hand the ports from one path to the other
+  task automatic phase_scatter_mixed();
+    set_traffic(70, 70, 80, 20, 5, 120);
+    for (int index = 0; index < 16; index++) begin
+      if (index % 2 == 0) begin
+        submit(make_scatter_job($urandom_range(1, 40), $urandom_range(1, 30), 15,
+                                1'($urandom_range(0, 1)), scatter_pool($urandom_range(0, 2)),
+                                RANGE_ZERO, 5, 20));
+      end else begin
+        submit(make_job($urandom_range(1, 40), $urandom_range(1, 30), 15, 1'($urandom_range(0, 1)),
+                        1'($urandom_range(0, 1)), RANGE_ZERO, 5));
+      end
+    end
+    run_phase("scatter_mixed");
+  endtask
+
+  task automatic phase_scatter_empty();
+    set_traffic(60, 60, 60, 30, 5, 60);
+    submit(make_scatter_job(0, 1, 0, 1'b1, POOL_MEAN, RANGE_ZERO, 0, 0));
+    submit(make_scatter_job(70, 1, 100, 1'b0, POOL_SUM, RANGE_ZERO, 0, 0));
+    submit(make_scatter_job(40, 3, 60, 1'b1, POOL_MEAN, RANGE_ZERO, 0, 50));
+    submit(make_scatter_job(30, 4, 20, 1'b0, POOL_WEIGHTED_SUM, RANGE_ZERO, 100, 0));
+    submit(make_scatter_job(60, 2, 40, 1'b0, POOL_MEAN, RANGE_ZERO, 50, 100));
+    run_phase("scatter_empty");
+  endtask
+
+  task automatic phase_scatter_range();
+    set_traffic(80, 70, 90, 10, 5, 80);
+    for (int index = 0; index < 12; index++) begin
+      job_c job;
+      bit abort_rule;
+      abort_rule = index % 2 == 0;
+      job = make_scatter_job($urandom_range(4, 40), $urandom_range(1, 30), 10, 1'(index / 2 % 2),
+                             scatter_pool(index / 4), abort_rule ? RANGE_ABORT : RANGE_ZERO,
+                             abort_rule ? 1 : 25, 30);
+      if (abort_rule && job.indices.size() != 0) begin
+        int position;
+        position = $urandom_range(0, job.indices.size() - 1);
+        job.indices[position] = 64'(job.desc.table_desc.rows) + 64'($urandom_range(0, 5));
+      end
+      submit(job);
+    end
+    run_phase("scatter_range");
+  endtask
+
+  task automatic phase_scatter_abort();
+    set_traffic(70, 70, 90, 10, 20, 200);
+    for (int index = 0; index < 12; index++) begin
+      job_c job;
+      job = make_scatter_job($urandom_range(10, 80), $urandom_range(1, 40), 10,
+                             1'($urandom_range(0, 1)), scatter_pool(index), RANGE_ZERO, 3, 20);
+      case (index % 4)
+        0: job.abort_delay = -2;
+        1: job.abort_delay = longint'($urandom_range(0, 30));
+        2: job.abort_delay = longint'($urandom_range(30, 600));
+        default: job.abort_delay = longint'($urandom_range(100, 1500));
+      endcase
+      submit(job);
+    end
+    run_phase("scatter_abort");
+  endtask
+
+  task automatic phase_scatter_errors();
+    set_traffic(80, 80, 90, 10, 5, 80);
+    for (int index = 0; index < 6; index++) begin
+      job_c job;
+      longint unsigned position;
+      int bag;
+      job = make_scatter_job($urandom_range(4, 40), $urandom_range(4, 30), 0,
+                             1'($urandom_range(0, 1)), scatter_pool(index), RANGE_ZERO, 0, 0);
+      if (index < 3) begin
+        job.error = ERROR_ARRAY;
+        position = job.first_position + longint'($urandom_range(0, job.indices.size() - 1));
+        job.error_beat = (64'(job.desc.index_base) + position * job.width) >> 5;
+        error_beats[job.error_beat] = 1'b1;
+      end else begin
+        bag = $urandom_range(1, job.bags - 1);
+        job.offsets[bag+1] = job.offsets[bag] - longint'($urandom_range(1, int'(job.offsets[bag])));
+      end
+      submit(job);
+    end
+    run_phase("scatter_errors");
+  endtask
+
+  // one port stalls while the other runs, and many bags use one port only
+  task automatic phase_scatter_ports();
+    set_traffic(100, 100, 100, 0, 5, 40);
+    for (int round = 0; round < 2; round++) begin
+      port_ready_percent[round] = 10;
+      for (int index = 0; index < 4; index++) begin
+        submit(make_scatter_job(60, 12, 10, 1'($urandom_range(0, 1)), scatter_pool(index),
+                                RANGE_ZERO, 3, 70));
+      end
+      run_phase(round == 0 ? "scatter_port0_slow" : "scatter_port1_slow");
+      port_ready_percent = '{100, 100};
+    end
+  endtask
+
+  task automatic phase_scatter_reset();
+    int length;
+    set_traffic(80, 80, 90, 10, 20, 150);
+    for (int index = 0; index < 4; index++) begin
+      submit(make_scatter_job($urandom_range(20, 60), $urandom_range(1, 30), 10,
+                              1'($urandom_range(0, 1)), scatter_pool(index), RANGE_ZERO, 2, 20));
+    end
+    repeat ($urandom_range(50, 1200)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    length = $urandom_range(1, 5);
+    repeat (length) begin
+      @(posedge clk);
+      if (array_read.arvalid || port0.header_valid || port1.header_valid ||
+          port0.record_valid != 2'b00 || port1.record_valid != 2'b00 || jobs.start_ready) begin
+        $fatal(1, "streamer active in reset");
+      end
+    end
+    foreach (phase_jobs[index]) phase_jobs[index].abandoned = 1'b1;
+    start_queue.delete();
+    phase_jobs.delete();
+    submit(make_scatter_job($urandom_range(20, 60), $urandom_range(1, 30), 10, 1'b1, POOL_MEAN,
+                            RANGE_ZERO, 2, 20));
+    rst_n <= 1'b1;
+    #1;
+    present_start();
+    run_phase("scatter_reset");
+  endtask
+
+  task automatic scatter_throughput(pool_mode_e pool, int pool_size, real bound);
+    job_c job;
+    real rate;
+    set_traffic(100, 100, 100, 0, 200, 264);
+    job = make_scatter_job(8000 / pool_size, pool_size, 0, 1'b1, pool, RANGE_ZERO, 0, 0);
+    for (int bag = 0; bag < job.bags; bag++) job.offsets[bag+1] = job.offsets[bag] + longint'(pool_size);
+    job.end_position = job.offsets[job.bags];
+    job.indices = new[int'(job.end_position-job.first_position)](job.indices);
+    job.weights = new[int'(job.end_position-job.first_position)](job.weights);
+    foreach (job.indices[position]) job.indices[position] = random64() % 64'(job.desc.table_desc.rows);
+    submit(job);
+    run_phase("scatter_throughput");
+    rate = real'(job.records) / real'(job.last_record_cycle - job.first_record_cycle + 1);
+    $display("scatter throughput, pool %0d mode %0d: %0d records in %0d cycles, %0.3f a cycle",
+             pool_size, pool, job.records, job.last_record_cycle - job.first_record_cycle + 1,
+             rate);
+    if (rate < bound) $fatal(1, "scatter record rate %0.3f below %0.2f a cycle", rate, bound);
+  endtask
+
   // watchdog and sequence
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1223,10 +1666,23 @@ module tb_index_streamer;
     phase_reset();
     phase_throughput();
 
+    phase_scatter_modes();
+    phase_scatter_mixed();
+    phase_scatter_empty();
+    phase_scatter_range();
+    phase_scatter_abort();
+    phase_scatter_errors();
+    phase_scatter_ports();
+    phase_scatter_reset();
+    scatter_throughput(POOL_WEIGHTED_SUM, 40, 1.8);
+    scatter_throughput(POOL_MEAN, 2, 1.6);
+
     $display("bags on ports %0d and %0d, %0d empty to the writer (%0d on tied queued rows)",
              seen_port[0], seen_port[1], seen_empty, seen_ties);
     $display("%0d record pairs, %0d flagged records, %0d terminate records", seen_pairs,
              seen_flagged, seen_terminate);
+    $display("%0d scatter-add records, %0d stream ends, %0d bags cut by a stop",
+             seen_scatter_records, seen_stream_ends, seen_cuts);
     $display("PASS");
     $finish;
   end
