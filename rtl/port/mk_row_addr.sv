@@ -12,6 +12,11 @@ module mk_row_addr
     mk_job_if.unit jobs,
     mk_open_if.requester open,
     mk_row_if.requester row,
+    output logic occurrence_valid,
+    input logic occurrence_ready,
+    output row_request_t occurrence,
+    output address_t occurrence_gradient,
+    mk_row_if.tracker table_row,
     mk_cache_control_if.port cache_control,
     mk_job_event_if.source events,
     output logic busy
@@ -69,6 +74,9 @@ module mk_row_addr
   slot_t issue_slot[ISSUE_SLOTS];
   acc_word_t issue_bag[ISSUE_SLOTS];
   logic [SPACING_WIDTH-1:0] issue_wait[ISSUE_SLOTS];
+  logic [ISSUE_SLOTS-1:0] issue_scatter;
+  logic [ISSUE_SLOTS-1:0] issue_stream_end;
+  address_t issue_gradient[ISSUE_SLOTS];
 
   // record intake
   record_pointer_t buffered;
@@ -153,17 +161,17 @@ module mk_row_addr
 
   // bag opening
   logic open_held;
-  logic head_empty;
+  logic head_scatter;
+  logic scatter_open;
   logic head_aborted;
   logic head_entry_present;
   logic issue_free;
   issue_index_t free_index;
-  logic discard_empty;
   logic purge;
   logic open_fire;
   bag_index_t open_index;
 
-  assign head_empty = head.count == '0;
+  assign head_scatter = jobs.job[head.slot].scatter;
   assign head_aborted = jobs.aborted[head.slot];
   assign head_entry_present = bag_open != bag_write;
   assign open_index = bag_open[BAG_INDEX_WIDTH-1:0];
@@ -177,19 +185,24 @@ module mk_row_addr
   end
 
   // once raised the claim stays up, even if the job is aborted meanwhile
-  assign discard_empty = head_valid && !open_held && head_aborted && head_empty;
-  assign purge = head_valid && !open_held && head_aborted && !head_empty && head_entry_present;
-  assign open.valid = head_valid && (open_held ||
-      (!head_aborted && (head_empty || (head_entry_present && issue_free))));
+  assign purge = head_valid && !open_held && head_aborted && head_entry_present &&
+      !(head_scatter && head.stream_end);
+  assign open.valid = head_valid && !head_scatter &&
+      (open_held || (!head_aborted && head_entry_present && issue_free));
   assign open_fire = open.valid && open.ready;
-  assign head_pop = discard_empty || purge || open_fire;
+  assign head_pop = purge || open_fire || scatter_open;
+
+  // a scatter-add bag claims nothing and has the issue slots to itself, so rows keep index order,
+  // and the end of stream goes to the update table even after an abort
+  assign scatter_open = head_valid && head_scatter && head_entry_present && issue_valid == '0 &&
+      (!head_aborted || head.stream_end);
 
   always_comb begin
     open.bag.slot = head.slot;
     open.bag.number = head.number;
     open.bag.count = head.count;
     open.bag.output_address = head.output_address;
-    open.bag.words = head_empty ? '0 : bag_words(jobs.job[head.slot].table_desc.dim);
+    open.bag.words = bag_words(jobs.job[head.slot].table_desc.dim);
   end
 
   always_ff @(posedge clk) begin
@@ -202,7 +215,7 @@ module mk_row_addr
   record_pointer_t stop_value;
   logic slot_open;
 
-  assign slot_open = open_fire && !head_empty;
+  assign slot_open = open_fire || scatter_open;
 
   always_comb begin
     stop_update = 1'b0;
@@ -256,7 +269,7 @@ module mk_row_addr
     end else begin
       for (int i = 0; i < ISSUE_SLOTS; i++) begin
         if (grant_valid && grant == issue_index_t'(i)) begin
-          issue_wait[i] <= SPACING_WIDTH'(ROW_SPACING - 1);
+          issue_wait[i] <= issue_scatter[i] ? '0 : SPACING_WIDTH'(ROW_SPACING - 1);
         end else if (slot_open && free_index == issue_index_t'(i)) begin
           issue_wait[i] <= '0;
         end else if (issue_wait[i] != '0) begin
@@ -306,6 +319,9 @@ module mk_row_addr
         issue_stop[i] <= stop_update ? stop_value : bag_stop[open_index];
         issue_slot[i] <= head.slot;
         issue_bag[i] <= open.base;
+        issue_scatter[i] <= head_scatter;
+        issue_stream_end[i] <= head.stream_end;
+        issue_gradient[i] <= head.output_address;
       end
     end
   end
@@ -355,9 +371,10 @@ module mk_row_addr
         if (grant_valid && grant_leave && leave_entry == bag_index_t'(e)) begin
           bag_done[e] <= 1'b1;
         end
+        // a scatter-add job counts no bags, so its purged bags are not reported as discarded
         if (purge && open_index == bag_index_t'(e)) begin
           bag_done[e]   <= 1'b1;
-          bag_purged[e] <= 1'b1;
+          bag_purged[e] <= !head_scatter;
         end
       end
     end
@@ -436,7 +453,6 @@ module mk_row_addr
     end else begin
       for (int s = 0; s < JOB_SLOTS; s++) begin
         events.bags_discarded[s] <=
-            EVENT_COUNT_WIDTH'(discard_empty && head.slot == slot_t'(s)) +
             EVENT_COUNT_WIDTH'(retire && bag_purged[oldest] && bag_slot[oldest] == slot_t'(s));
       end
     end
@@ -451,12 +467,15 @@ module mk_row_addr
   assign events.stream_done = '0;
   assign events.offset_error = '0;
   assign events.array_error = '0;
+  assign events.port_done = '0;
 
   // address pipeline
   logic pipeline_busy;
   logic request_valid;
   logic request_ready;
   row_request_t request;
+  address_t request_gradient;
+  logic request_stream_end;
 
   mk_row_addr_pipeline u_pipeline (
       .clk(clk),
@@ -467,28 +486,63 @@ module mk_row_addr
       .issue_first(issue_first[grant]),
       .issue_marker(grant_marker),
       .issue_bank(grant_pointer[0]),
+      .issue_gradient(issue_gradient[grant]),
+      .issue_stream_end(issue_stream_end[grant]),
       .credit(credit),
       .bank_data(bank_data),
       .jobs(jobs),
       .request_valid(request_valid),
       .request_ready(request_ready),
       .request(request),
+      .request_gradient(request_gradient),
+      .request_stream_end(request_stream_end),
       .busy(pipeline_busy)
   );
 
+  // scatter-add rows go to the update table, and the marker ending an aborted bag is dropped
+  logic request_scatter;
+  logic scatter_drop;
+  logic window_request_ready;
+
+  assign request_scatter = jobs.job[request.slot].scatter;
+  assign scatter_drop = request_scatter && request.marker && !request_stream_end;
+  assign occurrence_valid = request_valid && request_scatter && !scatter_drop;
+  assign occurrence_gradient = request_gradient;
+  assign request_ready = request_scatter ? scatter_drop || occurrence_ready : window_request_ready;
+
+  always_comb begin
+    occurrence = request;
+    occurrence.marker = request_stream_end;
+  end
+
   // coalescing window and allocation
+  mk_row_if window_row ();
   logic window_busy;
 
   mk_row_addr_window u_window (
       .clk(clk),
       .rst_n(rst_n),
-      .request_valid(request_valid),
-      .request_ready(request_ready),
+      .request_valid(request_valid && !request_scatter),
+      .request_ready(window_request_ready),
       .request(request),
       .invalidate(cache_control.invalidate),
-      .row(row),
+      .row(window_row),
       .busy(window_busy)
   );
+
+  // a scatter-add job runs alone, so the window and the update table never both have a row
+  assign row.valid = window_row.valid || table_row.valid;
+  assign row.request = table_row.valid ? table_row.request : window_row.request;
+  assign window_row.ready = row.ready && !table_row.valid;
+  assign table_row.ready = row.ready;
+  assign window_row.entry = row.entry;
+  assign window_row.follower = row.follower;
+  assign window_row.release_valid = row.release_valid;
+  assign window_row.release_entry = row.release_entry;
+  assign table_row.entry = row.entry;
+  assign table_row.follower = row.follower;
+  assign table_row.release_valid = row.release_valid;
+  assign table_row.release_entry = row.release_entry;
 
   assign busy = header_busy || head_valid || bag_write != bag_free || |issue_valid ||
       pipeline_busy || window_busy || open_held;

@@ -11,6 +11,7 @@ module mk_row_addr_chk
     input logic header_valid,
     input logic header_ready,
     input bag_header_t header,
+    input logic header_scatter,
     input logic [1:0] record_valid,
     input logic record_ready,
     input index_record_t record0,
@@ -46,7 +47,13 @@ module mk_row_addr_chk
     input logic grant_leave,
     input logic grant_bank,
     input logic bank_last0,
-    input logic bank_last1
+    input logic bank_last1,
+    input logic [ISSUE_SLOTS-1:0] issue_scatter,
+    input logic window_row_valid,
+    input logic table_row_valid,
+    input logic occurrence_valid,
+    input logic occurrence_zero,
+    input logic occurrence_aborted
 );
 
   // streamer handshakes
@@ -76,6 +83,11 @@ module mk_row_addr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid[1] && record1.terminate |-> record1.last);
 
+  // empty bags of a gather job go from the streamer to the output writer
+  gather_bag_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_valid && !header_scatter |-> header.count != '0);
+
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !header_ready && !record_ready);
 
@@ -88,7 +100,7 @@ module mk_row_addr_chk
 
   open_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_valid |-> open_bag.words <= 5'(MAX_BAG_WORDS) && (open_bag.words == 0) == (open_bag.count == 0));
+      open_valid |-> open_bag.words <= 5'(MAX_BAG_WORDS) && open_bag.words != '0);
 
   // a waiting row may lose its leader, and nothing else of it changes
   row_request_t request_held;
@@ -174,8 +186,8 @@ module mk_row_addr_chk
 
   discard_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bags_discarded[0] <= COUNT_WIDTH'(2) && bags_discarded[1] <= COUNT_WIDTH'(2) &&
-      bags_discarded[2] <= COUNT_WIDTH'(2) && bags_discarded[3] <= COUNT_WIDTH'(2));
+      bags_discarded[0] <= COUNT_WIDTH'(1) && bags_discarded[1] <= COUNT_WIDTH'(1) &&
+      bags_discarded[2] <= COUNT_WIDTH'(1) && bags_discarded[3] <= COUNT_WIDTH'(1));
 
   // a slot leaves with its last record, so it never sits at its bag's stop
   for (genvar i = 0; i < ISSUE_SLOTS; i++) begin : g_slot
@@ -199,6 +211,21 @@ module mk_row_addr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       read_pending |-> (read_bank ? bank_last1 : bank_last0) == read_leave);
 
+  // scatter-add occurrences
+  one_row_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(window_row_valid && table_row_valid));
+
+  logic scatter_issuing;
+
+  assign scatter_issuing = (issue_valid & issue_scatter) != '0;
+
+  scatter_slot_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) scatter_issuing |-> $onehot(issue_valid));
+
+  occurrence_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occurrence_valid && !occurrence_aborted |-> !occurrence_zero);
+
 endmodule
 
 bind mk_row_addr mk_row_addr_chk #(
@@ -209,6 +236,7 @@ bind mk_row_addr mk_row_addr_chk #(
     .header_valid(bags.header_valid),
     .header_ready(bags.header_ready),
     .header(bags.header),
+    .header_scatter(jobs.job[bags.header.slot].scatter),
     .record_valid(bags.record_valid),
     .record_ready(bags.record_ready),
     .record0(bags.record[0]),
@@ -244,5 +272,11 @@ bind mk_row_addr mk_row_addr_chk #(
     .grant_leave(grant_leave),
     .grant_bank(grant_pointer[0]),
     .bank_last0(bank_data[0].last),
-    .bank_last1(bank_data[1].last)
+    .bank_last1(bank_data[1].last),
+    .issue_scatter(issue_scatter),
+    .window_row_valid(window_row.valid),
+    .table_row_valid(table_row.valid),
+    .occurrence_valid(occurrence_valid),
+    .occurrence_zero(occurrence.zero),
+    .occurrence_aborted(jobs.aborted[occurrence.slot])
 );

@@ -9,12 +9,16 @@ module mk_row_addr_pipeline
     input logic issue_first,
     input logic issue_marker,
     input logic issue_bank,
+    input address_t issue_gradient,
+    input logic issue_stream_end,
     output logic credit,
     input index_record_t bank_data[2],
     mk_job_if.unit jobs,
     output logic request_valid,
     input logic request_ready,
     output row_request_t request,
+    output address_t request_gradient,
+    output logic request_stream_end,
     output logic busy
 );
 
@@ -32,6 +36,8 @@ module mk_row_addr_pipeline
     logic marker;
     logic zero;
     logic [31:0] weight;
+    address_t gradient;
+    logic stream_end;
   } row_control_t;
 
   // fetch stage, the record arrives from the index buffer
@@ -41,6 +47,8 @@ module mk_row_addr_pipeline
   logic fetch_first;
   logic fetch_marker;
   logic fetch_bank;
+  address_t fetch_gradient;
+  logic fetch_stream_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) fetch_valid <= 1'b0;
@@ -53,6 +61,8 @@ module mk_row_addr_pipeline
     fetch_first <= issue_first;
     fetch_marker <= issue_marker;
     fetch_bank <= issue_bank;
+    fetch_gradient <= issue_gradient;
+    fetch_stream_end <= issue_stream_end;
   end
 
   index_record_t record;
@@ -73,6 +83,8 @@ module mk_row_addr_pipeline
     fetched.marker = fetch_marker || record.terminate;
     fetched.zero = record.out_of_range && !record.terminate;
     fetched.weight = record.weight;
+    fetched.gradient = fetch_gradient;
+    fetched.stream_end = fetch_stream_end;
   end
 
   // row multiply, two partial products, their sum, then the base
@@ -114,6 +126,8 @@ module mk_row_addr_pipeline
   row_bytes_t last_bytes;
   row_request_t request_in;
   row_request_t request_queue[REQUEST_ENTRIES];
+  address_t gradient_queue[REQUEST_ENTRIES];
+  logic [REQUEST_ENTRIES-1:0] stream_end_queue;
   logic [REQUEST_INDEX_WIDTH-1:0] queue_write;
   logic [REQUEST_INDEX_WIDTH-1:0] queue_read;
   logic [CREDIT_WIDTH-1:0] queue_count;
@@ -144,11 +158,14 @@ module mk_row_addr_pipeline
     request_in.cacheable = last_cacheable;
     request_in.leader_valid = 1'b0;
     request_in.leader = '0;
+    request_in.scatter = '0;
   end
 
   assign pop = request_valid && request_ready;
   assign request_valid = queue_count != '0;
   assign request = request_queue[queue_read];
+  assign request_gradient = gradient_queue[queue_read];
+  assign request_stream_end = stream_end_queue[queue_read];
   assign credit = credits_used != CREDIT_WIDTH'(REQUEST_ENTRIES);
 
   always_ff @(posedge clk) begin
@@ -166,7 +183,11 @@ module mk_row_addr_pipeline
   end
 
   always_ff @(posedge clk) begin
-    if (last_valid) request_queue[queue_write] <= request_in;
+    if (last_valid) begin
+      request_queue[queue_write] <= request_in;
+      gradient_queue[queue_write] <= last_control.gradient;
+      stream_end_queue[queue_write] <= last_control.stream_end;
+    end
   end
 
   assign busy = credits_used != '0;

@@ -26,10 +26,15 @@ module tb_row_addr;
   mk_job_if jobs ();
   mk_open_if open ();
   mk_row_if row ();
+  mk_row_if table_row ();
   mk_cache_control_if cache_control ();
   mk_job_event_if events ();
   logic busy;
   logic invalidate_drive;
+  logic occurrence_valid;
+  logic occurrence_allow;
+  row_request_t occurrence;
+  address_t occurrence_gradient;
 
   mk_row_addr #(
       .PORT_INDEX(0)
@@ -40,6 +45,11 @@ module tb_row_addr;
       .jobs(jobs),
       .open(open),
       .row(row),
+      .occurrence_valid(occurrence_valid),
+      .occurrence_ready(occurrence_allow),
+      .occurrence(occurrence),
+      .occurrence_gradient(occurrence_gradient),
+      .table_row(table_row),
       .cache_control(cache_control),
       .events(events),
       .busy(busy)
@@ -50,6 +60,8 @@ module tb_row_addr;
   assign cache_control.invalidate = invalidate_drive;
   assign jobs.start_valid = 1'b0;
   assign jobs.start_slot = '0;
+  assign table_row.valid = 1'b0;
+  assign table_row.request = '0;
 
   // random numbers
   longint unsigned rng;
@@ -112,6 +124,7 @@ module tb_row_addr;
   int accepted_headers[$];
 
   table_desc_t slot_table[JOB_SLOTS];
+  bit slot_scatter[JOB_SLOTS];
   bit slot_aborted[JOB_SLOTS];
   bit slot_live[JOB_SLOTS];
   longint abort_cycle[JOB_SLOTS];
@@ -198,6 +211,25 @@ module tb_row_addr;
   int matched_same_cycle;
   int matched_ahead;
   int invalidate_hits[3];
+
+  // scatter-add occurrences expected at the update table, in index order
+  typedef struct {
+    int bag;
+    int slot;
+    longint unsigned address;
+    logic [31:0] weight;
+    bit first;
+    bit last;
+    bit marker;
+    longint unsigned gradient;
+  } occurrence_item_t;
+
+  occurrence_item_t expected_occurrences[$];
+  bit stream_end_bag[int];
+  int occurrence_percent;
+  longint occurrence_cycles[$];
+  int occurrences_total;
+  int scatter_markers;
 
   function automatic row_key_t key_of(row_request_t request);
     return {request.address, request.bytes, request.format};
@@ -390,7 +422,7 @@ module tb_row_addr;
 
   // a job of bags for one slot, appended to the stream in order
   task automatic add_job(int slot, int bag_count, int min_rows, int max_rows, int big_percent,
-                         int empty_percent, int range_percent, bit small_dim);
+                         int range_percent, bit small_dim);
     table_desc_t table_desc;
     int dim;
     int row_size;
@@ -409,8 +441,7 @@ module tb_row_addr;
     for (int b = 0; b < bag_count; b++) begin
       bag_t bag;
       int   count;
-      count = chance(empty_percent) ? 0 :
-          chance(big_percent) ? pick(500, 1500) : pick(min_rows, max_rows);
+      count = chance(big_percent) ? pick(500, 1500) : pick(min_rows, max_rows);
       bag = '{
           slot: slot,
           number: b,
@@ -487,12 +518,13 @@ module tb_row_addr;
     bit ended[int];
     foreach (header_queue[i]) begin
       int id = header_queue[i];
-      if (bag_info[id].slot != slot || bag_started(id)) new_headers.push_back(id);
-      else bag_info[id].dropped = 1'b1;
+      if (bag_info[id].slot != slot || bag_started(id) || stream_end_bag.exists(id)) begin
+        new_headers.push_back(id);
+      end else bag_info[id].dropped = 1'b1;
     end
     foreach (record_queue[i]) begin
       record_item_t item = record_queue[i];
-      if (bag_info[item.bag].slot != slot) begin
+      if (bag_info[item.bag].slot != slot || stream_end_bag.exists(item.bag)) begin
         new_records.push_back(item);
       end else if (bag_started(item.bag) && !ended.exists(item.bag)) begin
         new_records.push_back('{bag: item.bag, index: -1});
@@ -564,6 +596,7 @@ module tb_row_addr;
         note_accept(row.request, row.follower);
       end
       if (row.release_valid) release_seen = 1'b1;
+      if (occurrence_valid && occurrence_allow) check_occurrence(occurrence, occurrence_gradient);
 
       for (int s = 0; s < JOB_SLOTS; s++) observed_discards[s] += int'(events.bags_discarded[s]);
     end
@@ -579,6 +612,7 @@ module tb_row_addr;
         bags.header.number <= BAG_NUMBER_WIDTH'(bag_info[header_bag].number);
         bags.header.count <= bag_count_t'(bag_info[header_bag].count);
         bags.header.output_address <= address_t'(bag_info[header_bag].output_address);
+        bags.header.stream_end <= stream_end_bag.exists(header_bag);
       end
 
       if (record_lanes == 0 && record_queue.size() != 0 && chance(record_percent)) begin
@@ -592,12 +626,14 @@ module tb_row_addr;
       end
 
       open_allow <= !open_block && chance(open_percent);
-      row_allow  <= chance(row_percent);
+      row_allow <= chance(row_percent);
+      occurrence_allow <= chance(occurrence_percent);
     end else begin
       bags.header_valid <= 1'b0;
       bags.record_valid <= '0;
       open_allow <= 1'b0;
       row_allow <= 1'b0;
+      occurrence_allow <= 1'b0;
     end
   end
 
@@ -605,6 +641,7 @@ module tb_row_addr;
   task automatic check_open();
     int id;
     opens_total++;
+    if (slot_scatter[open.bag.slot]) $fatal(1, "accumulator claim in a scatter-add job");
     if (accepted_headers.size() == 0) $fatal(1, "claim without a header");
     id = accepted_headers.pop_front();
     while (bag_info[id].slot != int'(open.bag.slot) ||
@@ -621,9 +658,7 @@ module tb_row_addr;
         open.bag.output_address != address_t'(bag_info[id].output_address)) begin
       $fatal(1, "claim fields differ for bag %0d", bag_info[id].number);
     end
-    if (int'(open.bag.words) != (bag_info[id].count == 0 ? 0 : spec_words(
-            int'(slot_table[bag_info[id].slot].dim)
-        ))) begin
+    if (int'(open.bag.words) != spec_words(int'(slot_table[bag_info[id].slot].dim))) begin
       $fatal(1, "claim of %0d words for dim %0d", open.bag.words,
              slot_table[bag_info[id].slot].dim);
     end
@@ -632,13 +667,8 @@ module tb_row_addr;
     bag_info[id].base   = ring_head;
     region_words.push_back(int'(open.bag.words));
     region_bag.push_back(id);
-    if (bag_info[id].count == 0) begin
-      bag_info[id].complete = 1'b1;
-      region_free_cycle.push_back(cycle);
-    end else begin
-      region_free_cycle.push_back(-1);
-      base_bag[ring_head] = id;
-    end
+    region_free_cycle.push_back(-1);
+    base_bag[ring_head] = id;
     free_words -= int'(open.bag.words);
     ring_head = (ring_head + int'(open.bag.words)) % ACC_WORDS;
   endtask
@@ -650,6 +680,7 @@ module tb_row_addr;
     index_record_t record;
     table_desc_t table_desc;
     longint unsigned address;
+    if (slot_scatter[request.slot]) $fatal(1, "scatter-add row sent to the window");
     id = base_bag[request.bag];
     position = bag_info[id].rows_seen;
     table_desc = slot_table[bag_info[id].slot];
@@ -732,6 +763,10 @@ module tb_row_addr;
     region_free_cycle.delete();
     row_cycles.delete();
     row_bags.delete();
+    expected_occurrences.delete();
+    stream_end_bag.delete();
+    occurrence_cycles.delete();
+    occurrence_percent = 100;
     header_presenting = 1'b0;
     record_lanes = 0;
     free_words = ACC_WORDS;
@@ -743,6 +778,7 @@ module tb_row_addr;
       observed_discards[s] = 0;
       slot_aborted[s] = 1'b0;
       slot_live[s] = 1'b0;
+      slot_scatter[s] = 1'b0;
       abort_cycle[s] = -1;
       rows_after_abort[s] = 0;
     end
@@ -762,6 +798,7 @@ module tb_row_addr;
     for (int s = 0; s < JOB_SLOTS; s++) begin
       jobs.job[s] = '0;
       jobs.job[s].table_desc = slot_table[s];
+      jobs.job[s].scatter = slot_scatter[s];
       jobs.active[s] = slot_live[s];
     end
   endtask
@@ -791,7 +828,7 @@ module tb_row_addr;
       end
     end
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (observed_discards[s] != expected_discards[s]) begin
+      if (slot_scatter[s] ? observed_discards[s] != 0 : observed_discards[s] != expected_discards[s]) begin
         $fatal(1, "%s: slot %0d discarded %0d bags, expected %0d", name, s, observed_discards[s],
                expected_discards[s]);
       end
@@ -816,13 +853,152 @@ module tb_row_addr;
     clear_models();
   endtask
 
+  // one occurrence taken by the update table, matched against the next expected one; after an
+  // abort the occurrences of that job may stop anywhere before its end-of-stream marker
+  task automatic check_occurrence(row_request_t request, address_t gradient);
+    occurrence_item_t item;
+    occurrences_total++;
+    rows_accepted++;
+    occurrence_cycles.push_back(cycle);
+    if (!slot_scatter[request.slot]) $fatal(1, "occurrence from a gather job");
+    if (expected_occurrences.size() == 0) $fatal(1, "occurrence with none expected");
+    if (slot_aborted[request.slot]) begin
+      while (expected_occurrences.size() > 1 && !expected_occurrences[0].marker &&
+             !(request.marker == 1'b0 &&
+               request.address == address_t'(expected_occurrences[0].address))) begin
+        void'(expected_occurrences.pop_front());
+      end
+    end
+    item = expected_occurrences.pop_front();
+    if (int'(request.slot) != item.slot || request.marker != item.marker) begin
+      $fatal(1, "occurrence of slot %0d marker %0b, expected slot %0d marker %0b", request.slot,
+             request.marker, item.slot, item.marker);
+    end
+    if (item.marker) begin
+      scatter_markers++;
+      bag_info[item.bag].complete = 1'b1;
+      void'(accepted_headers.pop_front());
+      return;
+    end
+    if (request.address != address_t'(item.address) || request.weight != item.weight ||
+        request.last_row != item.last || gradient != address_t'(item.gradient)) begin
+      $fatal(1, "occurrence of bag %0d differs: address %h expected %h", bag_info[item.bag].number,
+             request.address, item.address);
+    end
+    if (!slot_aborted[request.slot] && (request.first_row != item.first || request.zero)) begin
+      $fatal(1, "occurrence first_row %0b zero %0b", request.first_row, request.zero);
+    end
+    if (item.first && accepted_headers.size() != 0 && accepted_headers[0] == item.bag) begin
+      void'(accepted_headers.pop_front());
+    end
+    if (item.last) bag_info[item.bag].complete = 1'b1;
+  endtask
+
+  // a scatter-add job of FP32, FP16 or BF16 rows, ended by its end-of-stream header and record
+  task automatic add_scatter_job(int slot, int bag_count, int max_rows, int row_range);
+    table_desc_t table_desc;
+    int dim;
+    int end_id;
+    dim = pick(8, MAX_DIM);
+    table_desc.format = row_format_e'(pick(0, 2));
+    table_desc.dim = dim_t'(dim);
+    table_desc.pitch = PITCH_WIDTH'(4 * pick(
+        spec_row_bytes(
+            dim, int'(table_desc.format)
+        ) / 4,
+        spec_row_bytes(
+            dim, int'(table_desc.format)) / 4 + 16
+    ));
+    table_desc.base = {next_random(), next_random()} & 48'hFFFF_FFFF_FFFC;
+    table_desc.rows = '1;
+    table_desc.cacheable = chance(50);
+    slot_table[slot] = table_desc;
+    slot_aborted[slot] = 1'b0;
+    slot_live[slot] = 1'b1;
+    slot_scatter[slot] = 1'b1;
+    for (int b = 0; b < bag_count; b++) begin
+      bag_t bag;
+      int   count = pick(1, max_rows);
+      bag = '{
+          slot: slot,
+          number: b,
+          count: count,
+          output_address: {next_random(), next_random()} & 64'hFFFF_FFFF_FFFC,
+          first_record: record_store.size(),
+          sent: 0,
+          terminated: 0,
+          header_taken: 0,
+          dropped: 0,
+          opened: 0,
+          base: 0,
+          rows_seen: 0,
+          complete: 0
+      };
+      for (int r = 0; r < count; r++) begin
+        index_record_t   record;
+        longint unsigned address;
+        record.row = ROW_COUNT_WIDTH'(pick(0, row_range - 1));
+        record.weight = next_random();
+        record.out_of_range = 1'b0;
+        record.last = r == count - 1;
+        record.terminate = 1'b0;
+        record_store.push_back(record);
+        record_queue.push_back('{bag: bag_info.size(), index: r});
+        address = (table_desc.base + longint'(record.row) * longint'(table_desc.pitch)) &
+            64'h0000_FFFF_FFFF_FFFF;
+        expected_occurrences.push_back('{bag: bag_info.size(), slot: slot, address: address,
+                                       weight: record.weight, first: r == 0, last: record.last,
+                                       marker: 1'b0, gradient: bag.output_address});
+      end
+      header_queue.push_back(bag_info.size());
+      bag_info.push_back(bag);
+    end
+    end_id = bag_info.size();
+    bag_info.push_back('{slot: slot, number: bag_count, count: 1, output_address: 0,
+                       first_record: record_store.size(), sent: 0, terminated: 0,
+                       header_taken: 0, dropped: 0, opened: 0, base: 0, rows_seen: 0,
+                       complete: 0});
+    stream_end_bag[end_id] = 1'b1;
+    header_queue.push_back(end_id);
+    record_queue.push_back('{bag: end_id, index: -1});
+    expected_occurrences.push_back('{bag: end_id, slot: slot, address: 0, weight: 0,
+                                   first: 1'b1, last: 1'b1, marker: 1'b1, gradient: 0});
+  endtask
+
+  // scatter-add bags issue in index order, one slot at a time and with no spacing between rows
+  task automatic phase_scatter(string name, bit abort, bit pressure);
+    clear_models();
+    if (pressure) begin
+      set_knobs(pick(30, 100), pick(30, 100), pick(0, 100), 100, 100, 0);
+      occurrence_percent = pick(10, 100);
+    end else begin
+      set_knobs(100, 100, 100, 100, 100, 0);
+    end
+    add_scatter_job(pick(0, JOB_SLOTS - 1), pick(1, 30), pick(1, 50), pick(1, 1000));
+    publish_jobs();
+    if (abort) abort_cycle[expected_occurrences[0].slot] = cycle + pick(0, 600);
+    check_queued = !abort;
+    finish_phase(name);
+    if (expected_occurrences.size() != 0) begin
+      $fatal(1, "%s: %0d occurrences never sent", name, expected_occurrences.size());
+    end
+    if (!pressure) begin
+      for (int i = 1; i < occurrence_cycles.size(); i++) begin
+        if (occurrence_cycles[i] - occurrence_cycles[i-1] > 3) begin
+          $fatal(1, "%s: gap of %0d cycles before occurrence %0d", name,
+                 occurrence_cycles[i] - occurrence_cycles[i-1], i);
+        end
+      end
+    end
+  endtask
+
   // phases
   task automatic phase_directed();
     clear_models();
     set_knobs(100, 100, 100, 100, 100, 4);
-    // bags of 0, 1, 2 and many rows, and one larger than the index buffer
+    // bags of 1, 2 and many rows, and one larger than the index buffer
     begin
-      int counts[7] = '{0, 1, 2, 0, 100, 1200, 3};
+      int counts[5] = '{1, 2, 100, 1200, 3};
       table_desc_t table_desc;
       table_desc.format = FORMAT_FP16;
       table_desc.dim = 11'd128;
@@ -873,7 +1049,7 @@ module tb_row_addr;
     int first_complete;
     clear_models();
     set_knobs(100, 100, 100, 100, 100, 1000);
-    add_job(0, ISSUE_SLOTS, 40, 40, 0, 0, 0, 1'b1);
+    add_job(0, ISSUE_SLOTS, 40, 40, 0, 0, 1'b1);
     publish_jobs();
     open_block   = 1'b1;
     check_queued = 1'b1;
@@ -904,7 +1080,7 @@ module tb_row_addr;
               ));
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (s == 0 || chance(75)) begin
-        add_job(s, pick(1, 60), 1, pick(1, 60), big, 15, 10, 1'b0);
+        add_job(s, pick(1, 60), 1, pick(1, 60), big, 10, 1'b0);
       end
     end
     shuffle_jobs();
@@ -1003,7 +1179,7 @@ module tb_row_addr;
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (s == 0 || chance(50)) begin
         row_range = pick(1, 4);
-        add_job(s, pick(4, 20), 1, pick(4, 40), 0, 5, 5, 1'b1);
+        add_job(s, pick(4, 20), 1, pick(4, 40), 0, 5, 1'b1);
       end
     end
     shuffle_jobs();
@@ -1017,10 +1193,10 @@ module tb_row_addr;
   task automatic phase_terminate();
     clear_models();
     set_knobs(pick(30, 100), pick(30, 100), 50, pick(30, 100), pick(30, 100), 10);
-    add_job(1, 30, 1, 20, 0, 10, 5, 1'b1);
+    add_job(1, 30, 1, 20, 0, 5, 1'b1);
     publish_jobs();
     foreach (bag_info[id]) begin
-      if (bag_info[id].count != 0 && chance(40)) begin
+      if (chance(40)) begin
         record_item_t kept[$];
         int cut = pick(0, bag_info[id].count - 1);
         foreach (record_queue[i]) begin
@@ -1036,19 +1212,11 @@ module tb_row_addr;
   endtask
 
   // a claim raised before the abort stays up, and its bag then ends with a marker row
-  task automatic phase_held_claim(bit empty_first);
+  task automatic phase_held_claim();
     int held_before;
     clear_models();
     set_knobs(100, 100, 50, 100, 100, 5);
-    add_job(1, 6, 3, 12, 0, 0, 0, 1'b1);
-    if (empty_first) begin
-      bag_info[0].count = 0;
-      begin
-        record_item_t kept[$];
-        foreach (record_queue[i]) if (record_queue[i].bag != 0) kept.push_back(record_queue[i]);
-        record_queue = kept;
-      end
-    end
+    add_job(1, 6, 3, 12, 0, 0, 1'b1);
     publish_jobs();
     open_block   = 1'b1;
     check_queued = 1'b0;
@@ -1057,7 +1225,7 @@ module tb_row_addr;
     abort_cycle[1] = cycle;
     repeat (20) @(posedge clk);
     open_block = 1'b0;
-    finish_phase(empty_first ? "held empty claim" : "held claim");
+    finish_phase("held claim");
     if (claims_after_abort != held_before + 1) $fatal(1, "held claim was withdrawn");
   endtask
 
@@ -1065,13 +1233,13 @@ module tb_row_addr;
   task automatic phase_reset();
     clear_models();
     set_knobs(80, 80, 50, 60, 60, 10);
-    add_job(2, 40, 1, 40, 0, 10, 5, 1'b0);
+    add_job(2, 40, 1, 40, 0, 5, 1'b0);
     publish_jobs();
     check_queued = 1'b0;
     repeat (pick(50, 400)) @(posedge clk);
     reset_pulse(RESET_CYCLES);
     set_knobs(100, 100, 100, 100, 100, 5);
-    add_job(3, 20, 1, 30, 0, 10, 5, 1'b1);
+    add_job(3, 20, 1, 30, 0, 5, 1'b1);
     publish_jobs();
     launch_in_reset = 1'b1;
     @(posedge clk);
@@ -1105,8 +1273,7 @@ module tb_row_addr;
     phase_terminate();
     for (int i = 0; i < 16; i++) phase_random($sformatf("abort %0d", i), pick(1, 3), 0);
     for (int i = 0; i < 4; i++) phase_random($sformatf("abort large %0d", i), pick(1, 3), 30);
-    phase_held_claim(1'b0);
-    phase_held_claim(1'b1);
+    phase_held_claim();
     phase_reset();
     phase_repeat("repeat one row", 1, 100, 100, 100, DRAWN);
     phase_repeat("repeat one row with stalls", 1, 100, 30, 100, DRAWN);
@@ -1121,6 +1288,9 @@ module tb_row_addr;
     phase_repeat("rows in pairs with stalls", 0, 200, 50, 100, PAIRED);
     phase_repeat("rows in pairs with gaps and stalls", 0, 200, 50, 20, PAIRED);
     for (int i = 0; i < 8; i++) phase_coalesce($sformatf("coalesce %0d", i));
+    for (int i = 0; i < 4; i++) phase_scatter($sformatf("scatter %0d", i), 1'b0, 1'b0);
+    for (int i = 0; i < 6; i++) phase_scatter($sformatf("scatter with stalls %0d", i), 1'b0, 1'b1);
+    for (int i = 0; i < 8; i++) phase_scatter($sformatf("scatter abort %0d", i), 1'b1, 1'b1);
     for (int i = 0; i < 3; i++) phase_random($sformatf("final %0d", i), 0, 0);
 
     // every window stage must have met an invalidate, a release and a same-cycle match
@@ -1139,6 +1309,8 @@ module tb_row_addr;
     $display("rows not read after abort %0d, bags discarded before opening %0d", zero_conversions,
              discards_total);
     $display("claims held through an abort %0d", claims_after_abort);
+    $display("scatter-add occurrences %0d, end-of-stream markers %0d", occurrences_total,
+             scatter_markers);
     $display(
         "followers %0d, %0d within two cycles of their leader, %0d in the leader's cycle, %0d behind it",
         followers_total, followers_close, matched_same_cycle, matched_ahead);
