@@ -8,7 +8,13 @@ module mk_reduce_cov
     input pool_mode_e pool,
     input lane_data_t value,
     input group_mask_t groups,
-    input logic [31:0] weight
+    input logic [31:0] weight,
+    input entry_kind_e kind,
+    input logic failed,
+    input logic held,
+    input logic round_half,
+    input logic round_brain,
+    input logic scatter_write
 );
 
   logic weighted;
@@ -59,6 +65,24 @@ module mk_reduce_cov
   c_max_subnormal :
   cover property (@(posedge clk) disable iff (!rst_n) max_step && lane_subnormal != '0);
 
+  // scatter-add
+  c_scatter_round_half :
+  cover property (@(posedge clk) disable iff (!rst_n) scatter_write && round_half);
+
+  c_scatter_round_brain :
+  cover property (@(posedge clk) disable iff (!rst_n) scatter_write && round_brain);
+
+  c_scatter_kept_value :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && !discard && kind == ENTRY_OPEN && failed);
+
+  c_scatter_failed_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && !discard && kind == ENTRY_JOIN && failed);
+
+  c_scatter_held_for_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) held);
+
 endmodule
 
 bind mk_reduce mk_reduce_cov u_mk_reduce_cov (
@@ -69,5 +93,11 @@ bind mk_reduce mk_reduce_cov u_mk_reduce_cov (
     .pool(jobs.job[step.slot].pool),
     .value(step.value),
     .groups(step.groups),
-    .weight(step.weight)
+    .weight(step.weight),
+    .kind(step.scatter.kind),
+    .failed(occurrence_failed),
+    .held(step.valid && step_update && step_hold),
+    .round_half(scatter_stage[SCATTER_WRITE_STAGE].round_half),
+    .round_brain(scatter_stage[SCATTER_WRITE_STAGE].round_brain),
+    .scatter_write(scatter_write)
 );

@@ -7,7 +7,9 @@ module mk_unpack_cov
     input row_format_e format,
     input logic zero_values,
     input logic [31:0] scale,
-    input logic [31:0] bias
+    input logic [31:0] bias,
+    input entry_kind_e kind,
+    input logic blank
 );
 
   logic quantized;
@@ -44,6 +46,22 @@ module mk_unpack_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       quantized && bias[30:23] == 8'h00 && bias[22:0] != '0);
 
+  // scatter-add entries
+  c_join_steps :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && blank && kind == ENTRY_JOIN);
+
+  c_gradient_fp16 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      emit && kind == ENTRY_GRADIENT && format == FORMAT_FP16);
+
+  c_gradient_bf16 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      emit && kind == ENTRY_GRADIENT && format == FORMAT_BF16);
+
+  c_gradient_fp32 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      emit && kind == ENTRY_GRADIENT && format == FORMAT_FP32);
+
 endmodule
 
 bind mk_unpack mk_unpack_cov u_mk_unpack_cov (
@@ -53,5 +71,7 @@ bind mk_unpack mk_unpack_cov u_mk_unpack_cov (
     .format(format),
     .zero_values(zero_values),
     .scale(scale),
-    .bias(bias)
+    .bias(bias),
+    .kind(head.scatter.kind),
+    .blank(blank)
 );

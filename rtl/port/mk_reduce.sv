@@ -9,6 +9,9 @@ module mk_reduce
     mk_open_if.accumulator open,
     mk_job_if.unit jobs,
     mk_drain_if.source drain,
+    mk_close_if.datapath close,
+    mk_row_drain_if.source row_drain,
+    mk_update_status_if.datapath status,
     mk_job_event_if.source events,
     output logic busy
 );
@@ -16,6 +19,7 @@ module mk_reduce
   localparam int unsigned FMA_STAGES = mk_fp_pkg::FMA_LATENCY;
   localparam int unsigned WRITE_STAGE = FMA_STAGES + 1;
   localparam int unsigned MAX_READ_STAGE = WRITE_STAGE - 1;
+  localparam int unsigned SCATTER_WRITE_STAGE = WRITE_STAGE + 1;
 
   typedef logic [GROUP_LANES-1:0][31:0] group_data_t;
 
@@ -28,7 +32,17 @@ module mk_reduce
     logic first_row;
     logic bag_end;
     logic discard;
+    logic scatter;
   } stage_t;
+
+  typedef struct packed {
+    logic write;
+    logic occurrence_end;
+    destination_t destination;
+    logic flag;
+    logic round_half;
+    logic round_brain;
+  } scatter_stage_t;
 
   // step decode
   logic step_discard;
@@ -40,19 +54,58 @@ module mk_reduce
   logic step_read;
 
   assign step_discard = step.discard || jobs.aborted[step.slot];
-  assign step_groups = step_discard ? '0 : step.groups;
   assign step_max = jobs.job[step.slot].pool == POOL_MAX;
-  assign step_reads = !step.first_row && step_groups != '0;
+
+  // scatter step decode
+  logic step_scatter;
+  logic step_gradient_load;
+  logic step_open;
+  logic step_join;
+  logic step_update;
+  logic step_hold;
+  logic destination_failed;
+  logic [GRADIENT_WORDS-1:0] gradient_failed;
+  logic occurrence_failed;
+  logic step_flag;
+  gradient_word_t gradient_address;
+  group_mask_t step_data_groups;
+  row_format_e table_format;
+
+  assign step_scatter = step.scatter.kind != ENTRY_GATHER;
+  assign step_gradient_load = step.scatter.kind == ENTRY_GRADIENT;
+  assign step_open = step.scatter.kind == ENTRY_OPEN;
+  assign step_join = step.scatter.kind == ENTRY_JOIN;
+  assign step_update = step_open || step_join;
+  assign gradient_address = step.scatter.gradient + gradient_word_t'(step.word - step.bag);
+  assign table_format = jobs.job[step.slot].table_desc.format;
+
+  // An occurrence fails on its own read error, on its destination's opening read or on its
+  // bag's gradient load. A failed join still runs through the lanes but writes nothing, which
+  // keeps the failure lookups off the ready path.
+  assign occurrence_failed = gradient_failed[step.scatter.gradient] ||
+      (step_open && step.error) || (step_join && destination_failed);
+  assign step_data_groups = step_discard ? '0 : step.groups;
+  assign step_groups = step_gradient_load ? '0 : step_data_groups;
+  assign step_flag = step_update && step.row_end && occurrence_failed && !step_discard &&
+      jobs.job[step.slot].range_rule == RANGE_ZERO;
+  assign step_reads = step_scatter ? step_join && step_groups != '0 :
+      !step.first_row && step_groups != '0;
   assign step_sum_read = step_reads && !step_max;
 
   // step pipeline, one stage per cycle from the tile read to the write
-  logic [WRITE_STAGE:1] stage_valid;
-  stage_t stage[1:WRITE_STAGE];
+  logic [SCATTER_WRITE_STAGE:1] stage_valid;
+  stage_t stage[1:SCATTER_WRITE_STAGE];
+  scatter_stage_t scatter_stage[1:SCATTER_WRITE_STAGE];
   stage_t write_stage;
+
+  // only scatter steps go on to the rounding stage
+  logic rounding;
+
+  assign rounding = stage_valid[WRITE_STAGE] && stage[WRITE_STAGE].scatter;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
-    else stage_valid <= {stage_valid[WRITE_STAGE-1:1], accept};
+    else stage_valid <= {rounding, stage_valid[WRITE_STAGE-1:1], accept};
   end
 
   always_ff @(posedge clk) begin
@@ -65,11 +118,23 @@ module mk_reduce
           max_mode: step_max,
           first_row: step.first_row,
           bag_end: step.bag_end,
-          discard: step_discard
+          discard: step_discard,
+          scatter: step_scatter
+      };
+      scatter_stage[1] <= '{
+          write: !(step_join && occurrence_failed),
+          occurrence_end: step_update && step.row_end,
+          destination: step.scatter.destination,
+          flag: step_flag,
+          round_half: table_format == FORMAT_FP16,
+          round_brain: table_format == FORMAT_BF16
       };
     end
-    for (int unsigned position = 2; position <= WRITE_STAGE; position++) begin
-      if (stage_valid[position-1]) stage[position] <= stage[position-1];
+    for (int unsigned position = 2; position <= SCATTER_WRITE_STAGE; position++) begin
+      if (stage_valid[position-1]) begin
+        stage[position] <= stage[position-1];
+        scatter_stage[position] <= scatter_stage[position-1];
+      end
     end
   end
 
@@ -80,7 +145,7 @@ module mk_reduce
 
   always_comb begin
     hazard = 1'b0;
-    for (int unsigned position = 1; position <= WRITE_STAGE; position++) begin
+    for (int unsigned position = 1; position <= SCATTER_WRITE_STAGE; position++) begin
       if (stage_valid[position] && stage[position].word == step.word &&
           (stage[position].groups & step_groups) != '0) begin
         hazard = 1'b1;
@@ -88,36 +153,59 @@ module mk_reduce
     end
   end
 
+  // A gather step right behind a scatter step would reach the tile write port in the same
+  // cycle, because scatter steps write one stage later. The two kinds never share a job.
+  logic kind_change;
+
+  assign kind_change = !step_scatter && stage_valid[1] && stage[1].scatter;
+
   // max steps read the accumulator late, so the old value meets the product at the write stage
   group_mask_t max_read_groups;
 
   assign max_read_groups = stage_valid[MAX_READ_STAGE] && stage[MAX_READ_STAGE].max_mode &&
       !stage[MAX_READ_STAGE].first_row ? stage[MAX_READ_STAGE].groups : '0;
 
-  // drain word reads
+  // drain word reads, bags before rows
   logic drain_request;
   acc_word_t drain_address;
   acc_word_t drain_bag;
   logic drain_last;
+  logic row_request;
+  acc_word_t row_address;
+  group_mask_t row_groups;
+  logic row_last;
+  logic read_request;
+  logic read_row;
+  acc_word_t read_address;
+  logic read_last;
   logic drain_possible;
   logic drain_starved;
   logic drain_read;
   logic read_pending;
   logic pending_last;
+  logic pending_row;
   acc_word_t pending_bag;
   logic word_valid_q;
   logic word_last_q;
+  logic word_row_q;
+  logic word_ready;
   acc_word_t word_bag_q;
   lane_data_t word_q;
   lane_data_t tile_word;
   logic release_valid;
 
-  assign drain_possible = drain_request && !read_pending && (!word_valid_q || drain.word_ready);
-  assign drain_starved = drain_request && !read_pending && !word_valid_q;
+  assign read_request = drain_request || row_request;
+  assign read_row = !drain_request;
+  assign read_address = drain_request ? drain_address : row_address;
+  assign read_last = drain_request ? drain_last : row_last;
+  assign word_ready = word_row_q ? row_drain.word_ready : drain.word_ready;
+  assign drain_possible = read_request && !read_pending && (!word_valid_q || word_ready);
+  assign drain_starved = read_request && !read_pending && !word_valid_q;
 
   // steps win the read ports unless the drain output register is empty
   assign step.ready = rst_n && !hazard &&
-      !(step_sum_read && (step_groups & max_read_groups) != '0) && !(drain_starved && step_reads);
+      !(step_sum_read && (step_groups & max_read_groups) != '0) &&
+      !(drain_starved && step_reads) && !(step_update && step_hold) && !kind_change;
   assign accept = step.valid && step.ready;
   assign step_read = accept && step_sum_read;
   assign drain_read = drain_possible && !step_read && max_read_groups == '0;
@@ -129,34 +217,44 @@ module mk_reduce
     end else begin
       read_pending <= drain_read;
       if (read_pending) word_valid_q <= 1'b1;
-      else if (drain.word_ready) word_valid_q <= 1'b0;
+      else if (word_ready) word_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (drain_read) begin
-      pending_last <= drain_last;
+      pending_last <= read_last;
+      pending_row  <= read_row;
       pending_bag  <= drain_bag;
     end
     if (read_pending) begin
       word_q <= tile_word;
       word_last_q <= pending_last;
+      word_row_q <= pending_row;
       word_bag_q <= pending_bag;
     end
   end
 
-  assign drain.word_valid = word_valid_q;
+  assign drain.word_valid = word_valid_q && !word_row_q;
   assign drain.word = word_q;
   assign drain.word_last = word_last_q;
-  assign release_valid = word_valid_q && drain.word_ready && word_last_q;
+  assign row_drain.word_valid = word_valid_q && word_row_q;
+  assign row_drain.word = word_q;
+  assign row_drain.word_last = word_last_q;
+  assign release_valid = word_valid_q && !word_row_q && drain.word_ready && word_last_q;
 
   // lane groups, each with its own accumulator tile
   logic [LANE_GROUPS-1:0] tile_read_enable;
   acc_word_t tile_read_address[LANE_GROUPS];
   logic [LANE_GROUPS-1:0] tile_write_enable;
+  acc_word_t tile_write_address;
   logic [LANE_GROUPS-1:0] lane_enable;
+  logic [LANE_GROUPS-1:0] gradient_write_enable;
+  logic [LANE_GROUPS-1:0] gradient_read_enable;
+  logic [LANE_GROUPS-1:0] result_load;
   group_data_t tile_read_data[LANE_GROUPS];
   logic write_allowed;
+  logic scatter_write;
   logic take_max;
 
   // Lane groups written since each word was claimed. A drain reads only these tiles, so the last
@@ -164,6 +262,7 @@ module mk_reduce
   group_mask_t word_groups[ACC_WORDS];
   logic [ACC_WORDS-1:0] word_claimed;
   group_mask_t drain_groups;
+  group_mask_t read_groups;
 
   always_comb begin
     word_claimed = '0;
@@ -185,8 +284,13 @@ module mk_reduce
   end
 
   assign drain_groups = word_groups[drain_address];
+  assign read_groups = drain_request ? drain_groups : row_groups;
 
-  assign write_allowed = stage_valid[WRITE_STAGE] && !jobs.aborted[write_stage.slot];
+  assign write_allowed = stage_valid[WRITE_STAGE] && !write_stage.scatter &&
+      !jobs.aborted[write_stage.slot];
+  assign scatter_write = stage_valid[SCATTER_WRITE_STAGE] &&
+      !jobs.aborted[stage[SCATTER_WRITE_STAGE].slot];
+  assign tile_write_address = scatter_write ? stage[SCATTER_WRITE_STAGE].word : write_stage.word;
   assign take_max = write_stage.max_mode && !write_stage.first_row;
 
   always_comb begin
@@ -194,14 +298,21 @@ module mk_reduce
     for (int unsigned position = 1; position <= FMA_STAGES; position++) begin
       if (stage_valid[position]) lane_enable |= stage[position].groups;
     end
+    lane_enable |= result_load;
   end
+
+  assign result_load = rounding ? write_stage.groups : '0;
 
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
     assign tile_read_enable[group] = (step_read && step_groups[group]) ||
-        max_read_groups[group] || (drain_read && drain_groups[group]);
-    assign tile_read_address[group] = drain_read ? drain_address :
+        max_read_groups[group] || (drain_read && read_groups[group]);
+    assign tile_read_address[group] = drain_read ? read_address :
         max_read_groups[group] ? stage[MAX_READ_STAGE].word : step.word;
-    assign tile_write_enable[group] = write_allowed && write_stage.groups[group];
+    assign tile_write_enable[group] = (write_allowed && write_stage.groups[group]) ||
+        (scatter_write && scatter_stage[SCATTER_WRITE_STAGE].write &&
+         stage[SCATTER_WRITE_STAGE].groups[group]);
+    assign gradient_write_enable[group] = accept && step_gradient_load && step_data_groups[group];
+    assign gradient_read_enable[group] = accept && step_update && step_groups[group];
 
     mk_reduce_group #(
         .LANE_GATING(LANE_GATING)
@@ -210,18 +321,36 @@ module mk_reduce
         .load(accept && step_groups[group]),
         .weight(step.weight),
         .value(step.value[group*GROUP_LANES+:GROUP_LANES]),
-        .addend_read(!step_max && !step.first_row),
-        .addend_negative(step_max),
+        .addend_read(step_join || (!step_max && !step.first_row)),
+        .addend_negative(step_max && !step_scatter),
         .lane_enable(lane_enable[group]),
         .read_enable(tile_read_enable[group]),
         .read_address(tile_read_address[group]),
         .read_data(tile_read_data[group]),
         .write_enable(tile_write_enable[group]),
-        .write_address(write_stage.word),
-        .take_max(take_max)
+        .write_address(tile_write_address),
+        .take_max(take_max),
+        .gradient_operand(step_update),
+        .addend_value(step_open),
+        .keep_value(step_open && occurrence_failed),
+        .gradient_write_enable(gradient_write_enable[group]),
+        .gradient_write_address(step.word[GRADIENT_WORD_WIDTH-1:0]),
+        .gradient_read_enable(gradient_read_enable[group]),
+        .gradient_read_address(gradient_address),
+        .result_load(result_load[group]),
+        .scatter_write(scatter_write),
+        .round_half(scatter_stage[SCATTER_WRITE_STAGE].round_half),
+        .round_brain(scatter_stage[SCATTER_WRITE_STAGE].round_brain)
     );
 
     assign tile_word[group*GROUP_LANES+:GROUP_LANES] = tile_read_data[group];
+  end
+
+  // failed gradient loads, by the base word of their slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) gradient_failed <= '0;
+    else if (accept && step_gradient_load)
+      gradient_failed[step.bag[GRADIENT_WORD_WIDTH-1:0]] <= step.error;
   end
 
   // regions and drain order
@@ -235,7 +364,7 @@ module mk_reduce
       .rst_n(rst_n),
       .open(open),
       .jobs(jobs),
-      .written_valid(stage_valid[WRITE_STAGE]),
+      .written_valid(stage_valid[WRITE_STAGE] && !write_stage.scatter),
       .written_bag(write_stage.bag),
       .written_slot(write_stage.slot),
       .written_discard(write_stage.discard),
@@ -247,28 +376,76 @@ module mk_reduce
       .read_address(drain_address),
       .read_bag(drain_bag),
       .read_last(drain_last),
-      .read_issue(drain_read),
+      .read_issue(drain_read && !read_row),
       .release_valid(release_valid),
       .release_bag(word_bag_q),
       .bags_discarded(bags_discarded),
       .busy(bags_busy)
   );
 
-  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_discarded
+  // closed destinations and their drains
+  logic rows_busy;
+
+  mk_reduce_rows u_rows (
+      .clk(clk),
+      .rst_n(rst_n),
+      .close(close),
+      .jobs(jobs),
+      .step_destination(step.scatter.destination),
+      .open_valid(accept && step_open),
+      .open_failed(step.error || step_discard),
+      .update_valid(accept && step_update && !occurrence_failed && !step_discard),
+      .step_failed(destination_failed),
+      .step_hold(step_hold),
+      .header_valid(row_drain.row_valid),
+      .header_ready(row_drain.row_ready),
+      .header(row_drain.row),
+      .read_request(row_request),
+      .read_address(row_address),
+      .read_groups(row_groups),
+      .read_last(row_last),
+      .read_issue(drain_read && read_row),
+      .busy(rows_busy)
+  );
+
+  // occurrences end at their last write
+  logic [JOB_SLOTS-1:0] flagged;
+  logic flag;
+
+  assign flag = stage_valid[SCATTER_WRITE_STAGE] && scatter_stage[SCATTER_WRITE_STAGE].flag;
+
+  assign status.occurrence_valid = stage_valid[SCATTER_WRITE_STAGE] &&
+      scatter_stage[SCATTER_WRITE_STAGE].occurrence_end;
+  assign status.occurrence_destination = scatter_stage[SCATTER_WRITE_STAGE].destination;
+  assign status.occurrence_bag_end = stage[SCATTER_WRITE_STAGE].bag_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flagged <= '0;
+    end else begin
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        flagged[slot] <= flag && stage[SCATTER_WRITE_STAGE].slot == slot_t'(slot);
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_events
     assign events.bags_discarded[slot] = EVENT_COUNT_WIDTH'(bags_discarded[slot]);
+    assign events.rows_flagged[slot]   = EVENT_COUNT_WIDTH'(flagged[slot]);
   end
 
   // other job events belong to other units
   assign events.bags_sent = '0;
   assign events.bags_written = '0;
-  assign events.rows_flagged = '0;
   assign events.index_error = '0;
   assign events.read_error = '0;
   assign events.write_error = '0;
   assign events.stream_done = '0;
   assign events.offset_error = '0;
   assign events.array_error = '0;
+  assign events.port_done = '0;
 
-  assign busy = bags_busy || stage_valid != '0 || read_pending || word_valid_q;
+  assign busy = bags_busy || rows_busy || stage_valid != '0 || read_pending || word_valid_q ||
+      flagged != '0;
 
 endmodule

@@ -29,19 +29,15 @@ module mk_reduce_bags
     output logic                      busy
 );
 
-  localparam int unsigned EMPTY_DEPTH = 4;
-  localparam int unsigned CLOSE_DEPTH = ACC_WORDS + EMPTY_DEPTH;
+  localparam int unsigned CLOSE_DEPTH = ACC_WORDS;
   localparam int unsigned CLOSE_POINTER_WIDTH = $clog2(CLOSE_DEPTH);
   localparam int unsigned CLOSE_COUNT_WIDTH = $clog2(CLOSE_DEPTH + 1);
-  localparam int unsigned EMPTY_POINTER_WIDTH = $clog2(EMPTY_DEPTH);
-  localparam int unsigned EMPTY_COUNT_WIDTH = $clog2(EMPTY_DEPTH + 1);
   localparam int unsigned USED_WIDTH = $clog2(ACC_WORDS + 1);
   localparam int unsigned WORDS_WIDTH = $clog2(MAX_BAG_WORDS + 1);
 
   typedef logic [WORDS_WIDTH-1:0] bag_words_t;
   typedef logic [USED_WIDTH-1:0] used_t;
   typedef logic [CLOSE_POINTER_WIDTH-1:0] close_pointer_t;
-  typedef logic [EMPTY_POINTER_WIDTH-1:0] empty_pointer_t;
 
   typedef struct packed {
     slot_t slot;
@@ -49,11 +45,6 @@ module mk_reduce_bags
     bag_count_t count;
     address_t output_address;
   } bag_info_t;
-
-  typedef struct packed {
-    logic empty;
-    acc_word_t bag;
-  } closed_t;
 
   typedef enum logic [1:0] {
     DRAIN_IDLE,
@@ -70,18 +61,13 @@ module mk_reduce_bags
   logic [ACC_WORDS-1:0] done;
   logic [ACC_WORDS-1:0] discarded;
   logic claim;
-  logic claim_empty;
-  logic claim_region;
-  logic empty_room;
   logic release_region;
   bag_words_t tail_words;
 
   assign free_words = used_t'(ACC_WORDS) - used;
-  assign claim_empty = open.bag.words == '0;
   assign open.base = head;
-  assign open.ready = rst_n && (claim_empty ? empty_room : free_words >= used_t'(open.bag.words));
+  assign open.ready = rst_n && free_words >= used_t'(open.bag.words);
   assign claim = open.valid && open.ready;
-  assign claim_region = claim && !claim_empty;
   assign tail_words = words_table[tail];
   assign release_region = used != '0 && done[tail];
 
@@ -91,21 +77,21 @@ module mk_reduce_bags
       tail <= '0;
       used <= '0;
     end else begin
-      if (claim_region) head <= head + acc_word_t'(open.bag.words);
+      if (claim) head <= head + acc_word_t'(open.bag.words);
       if (release_region) tail <= tail + acc_word_t'(tail_words);
-      used <= used + (claim_region ? used_t'(open.bag.words) : '0) -
+      used <= used + (claim ? used_t'(open.bag.words) : '0) -
           (release_region ? used_t'(tail_words) : '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (claim_region) words_table[head] <= open.bag.words;
+    if (claim) words_table[head] <= open.bag.words;
   end
 
   // bag information, read once when the bag drains
   bag_info_t claim_info;
   bag_info_t stored_info;
-  closed_t close_head;
+  acc_word_t close_head;
   logic pop;
 
   assign claim_info = '{
@@ -121,10 +107,10 @@ module mk_reduce_bags
       .MASK_WIDTH(1)
   ) u_info (
       .clk(clk),
-      .read_enable(pop && !close_head.empty),
-      .read_address(close_head.bag),
+      .read_enable(pop),
+      .read_address(close_head),
       .read_data(stored_info),
-      .write_enable(claim_region),
+      .write_enable(claim),
       .write_address(head),
       .write_data(claim_info),
       .write_mask(1'b1)
@@ -139,21 +125,17 @@ module mk_reduce_bags
   assign close_discard = discarded[written_bag] || written_discard || jobs.aborted[written_slot];
   assign close_push = close && !close_discard;
 
-  // closed bags in close order, empty bags at their claim
-  closed_t close_queue[CLOSE_DEPTH];
+  // closed bags in close order
+  acc_word_t close_queue[CLOSE_DEPTH];
   close_pointer_t close_write_pointer;
   close_pointer_t close_read_pointer;
   logic [CLOSE_COUNT_WIDTH-1:0] close_count;
-  logic close_write;
-  closed_t close_entry;
 
   function automatic close_pointer_t close_next(close_pointer_t pointer);
     return pointer == close_pointer_t'(CLOSE_DEPTH - 1) ? '0 : pointer + close_pointer_t'(1);
   endfunction
 
-  assign close_write = close_push || (claim && claim_empty);
-  assign close_entry = '{empty: !close_push, bag: written_bag};
-  assign close_head  = close_queue[close_read_pointer];
+  assign close_head = close_queue[close_read_pointer];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,47 +143,19 @@ module mk_reduce_bags
       close_read_pointer <= '0;
       close_count <= '0;
     end else begin
-      if (close_write) close_write_pointer <= close_next(close_write_pointer);
+      if (close_push) close_write_pointer <= close_next(close_write_pointer);
       if (pop) close_read_pointer <= close_next(close_read_pointer);
-      close_count <= close_count + (CLOSE_COUNT_WIDTH)'(close_write) - (CLOSE_COUNT_WIDTH)'(pop);
+      close_count <= close_count + (CLOSE_COUNT_WIDTH)'(close_push) - (CLOSE_COUNT_WIDTH)'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close_write) close_queue[close_write_pointer] <= close_entry;
-  end
-
-  // empty bags waiting for the drain
-  bag_info_t empty_queue[EMPTY_DEPTH];
-  empty_pointer_t empty_write_pointer;
-  empty_pointer_t empty_read_pointer;
-  logic [EMPTY_COUNT_WIDTH-1:0] empty_count;
-  logic empty_pop;
-
-  // an empty claim waits for a cycle without a close, so the queue takes one entry a cycle
-  assign empty_room = empty_count != (EMPTY_COUNT_WIDTH)'(EMPTY_DEPTH) && !close_push;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      empty_write_pointer <= '0;
-      empty_read_pointer <= '0;
-      empty_count <= '0;
-    end else begin
-      if (claim && claim_empty) empty_write_pointer <= empty_write_pointer + empty_pointer_t'(1);
-      if (empty_pop) empty_read_pointer <= empty_read_pointer + empty_pointer_t'(1);
-      empty_count <= empty_count + (EMPTY_COUNT_WIDTH)'(claim && claim_empty) -
-          (EMPTY_COUNT_WIDTH)'(empty_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (claim && claim_empty) empty_queue[empty_write_pointer] <= claim_info;
+    if (close_push) close_queue[close_write_pointer] <= written_bag;
   end
 
   // drain sequencer
   drain_state_e drain_state;
-  closed_t current;
-  bag_info_t info;
+  acc_word_t current;
   bag_words_t current_words;
   logic drain_discard;
   logic drain_start;
@@ -211,11 +165,9 @@ module mk_reduce_bags
   acc_word_t next_word;
 
   assign pop = drain_state == DRAIN_IDLE && close_count != '0;
-  assign info = current.empty ? empty_queue[empty_read_pointer] : stored_info;
-  assign current_words = current.empty ? '0 : words_table[current.bag];
-  assign drain_discard = drain_state == DRAIN_INFO && jobs.aborted[info.slot];
+  assign current_words = words_table[current];
+  assign drain_discard = drain_state == DRAIN_INFO && jobs.aborted[stored_info.slot];
   assign drain_start = drain_state == DRAIN_INFO && !drain_discard;
-  assign empty_pop = drain_state == DRAIN_INFO && current.empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -250,14 +202,14 @@ module mk_reduce_bags
     if (pop) current <= close_head;
     if (drain_start) begin
       header_q <= '{
-          slot: info.slot,
-          number: info.number,
-          count: info.count,
-          output_address: info.output_address,
+          slot: stored_info.slot,
+          number: stored_info.number,
+          count: stored_info.count,
+          output_address: stored_info.output_address,
           words: current_words,
-          empty: current.empty
+          empty: 1'b0
       };
-      next_word <= current.bag;
+      next_word <= current;
     end else if (read_issue) begin
       next_word <= next_word + acc_word_t'(1);
     end
@@ -267,7 +219,7 @@ module mk_reduce_bags
   assign header = header_q;
   assign read_request = drain_state == DRAIN_SEND && words_left != '0;
   assign read_address = next_word;
-  assign read_bag = current.bag;
+  assign read_bag = current;
   assign read_last = words_left == bag_words_t'(1);
 
   // region state per base word
@@ -282,11 +234,11 @@ module mk_reduce_bags
     discard_set = '0;
     discard_clear = '0;
     if (close && close_discard) done_set[written_bag] = 1'b1;
-    if (drain_discard && !current.empty) done_set[current.bag] = 1'b1;
+    if (drain_discard) done_set[current] = 1'b1;
     if (release_valid) done_set[release_bag] = 1'b1;
     if (release_region) done_clear[tail] = 1'b1;
     if (written_valid && written_discard) discard_set[written_bag] = 1'b1;
-    if (claim_region) discard_clear[head] = 1'b1;
+    if (claim) discard_clear[head] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -306,7 +258,7 @@ module mk_reduce_bags
     end else begin
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
         bags_discarded[slot] <= 2'(close && close_discard && written_slot == slot_t'(slot)) +
-            2'(drain_discard && info.slot == slot_t'(slot));
+            2'(drain_discard && stored_info.slot == slot_t'(slot));
       end
     end
   end

@@ -1,31 +1,40 @@
 module mk_reduce_chk
   import mk_pkg::*;
 #(
-    parameter int unsigned WRITE_STAGE = 6
+    parameter int unsigned WRITE_STAGE = 6,
+    parameter int unsigned SCATTER_WRITE_STAGE = 7
 ) (
     input logic clk,
     input logic rst_n,
 
     // steps
-    input logic               step_valid,
-    input logic               step_ready,
-    input acc_word_t          step_word,
-    input acc_word_t          step_bag,
-    input slot_t              step_slot,
-    input group_mask_t        step_groups,
-    input logic        [31:0] step_weight,
-    input lane_data_t         step_value,
-    input logic               step_first_row,
-    input logic               step_row_end,
-    input logic               step_bag_end,
-    input logic               step_discard,
-    input group_mask_t        step_write_groups,
+    input logic                step_valid,
+    input logic                step_ready,
+    input acc_word_t           step_word,
+    input acc_word_t           step_bag,
+    input slot_t               step_slot,
+    input group_mask_t         step_groups,
+    input logic         [31:0] step_weight,
+    input lane_data_t          step_value,
+    input logic                step_first_row,
+    input logic                step_row_end,
+    input logic                step_bag_end,
+    input logic                step_discard,
+    input scatter_tag_t        step_scatter,
+    input logic                step_error,
+    input group_mask_t         step_write_groups,
 
     // accumulator tiles
     input logic      [LANE_GROUPS-1:0] tile_read_enable,
     input acc_word_t                   tile_read_address [LANE_GROUPS],
     input logic      [LANE_GROUPS-1:0] tile_write_enable,
     input acc_word_t                   tile_write_address,
+    input logic                        gather_write,
+    input logic                        scatter_write,
+
+    // gradient tiles
+    input logic [LANE_GROUPS-1:0] gradient_read_enable,
+    input logic [LANE_GROUPS-1:0] gradient_write_enable,
 
     // claims and closes
     input logic            open_valid,
@@ -47,15 +56,34 @@ module mk_reduce_chk
     input lane_data_t                 drain_word,
     input logic                       drain_word_last,
     input logic                       drain_started,
-    input logic                       drain_started_empty,
     input logic       [          4:0] drain_started_words,
     input acc_word_t                  drain_address,
+    input logic                       read_row,
+    input acc_word_t                  read_address,
+    input logic                       read_last,
     input logic                       read_pending,
     input logic                       word_valid,
     input logic                       drain_starved,
     input logic                       drain_read,
     input logic       [JOB_SLOTS-1:0] aborted,
-    input slot_t                      write_slot
+    input slot_t                      write_slot,
+
+    // closes and row drains
+    input logic                                close_valid,
+    input logic                                close_ready,
+    input close_request_t                      close_request,
+    input logic                                row_valid,
+    input logic                                row_ready,
+    input row_drain_t                          row,
+    input logic                                row_word_valid,
+    input logic                                row_word_ready,
+    input lane_data_t                          row_word,
+    input logic                                row_word_last,
+    input logic                                occurrence_valid,
+    input destination_t                        occurrence_destination,
+    input logic                                occurrence_bag_end,
+    input logic                                pipeline_empty,
+    input logic           [JOB_SLOTS-1:0][2:0] rows_flagged
 );
 
   localparam int unsigned WORD_QUEUE_DEPTH = 4;
@@ -74,35 +102,61 @@ module mk_reduce_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_write_enable != '0 |-> !aborted[write_slot]);
 
-  // writes in flight, tracked apart from the design's scoreboard
-  logic [WRITE_STAGE:1] flight_valid;
-  acc_word_t flight_word[1:WRITE_STAGE];
-  group_mask_t flight_groups[1:WRITE_STAGE];
+  // writes in flight, tracked apart from the design's scoreboard; scatter steps write a stage later
+  logic step_scatter_kind;
+  logic step_update;
+  logic accept;
+  logic [SCATTER_WRITE_STAGE:1] flight_valid;
+  logic flight_scatter[1:SCATTER_WRITE_STAGE];
+  acc_word_t flight_word[1:SCATTER_WRITE_STAGE];
+  group_mask_t flight_groups[1:SCATTER_WRITE_STAGE];
   logic overlap;
+  logic drain_overlap;
+
+  assign step_scatter_kind = step_scatter.kind != ENTRY_GATHER;
+  assign step_update = step_scatter.kind == ENTRY_OPEN || step_scatter.kind == ENTRY_JOIN;
+  assign accept = step_valid && step_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flight_valid <= '0;
     end else begin
-      flight_valid <= {flight_valid[WRITE_STAGE-1:1], step_valid && step_ready};
+      flight_valid <= {
+        flight_valid[WRITE_STAGE] && flight_scatter[WRITE_STAGE],
+        flight_valid[WRITE_STAGE-1:1],
+        accept
+      };
     end
-    flight_word[1]   <= step_word;
+    flight_scatter[1] <= step_scatter_kind;
+    flight_word[1] <= step_word;
     flight_groups[1] <= step_write_groups;
-    for (int unsigned position = 2; position <= WRITE_STAGE; position++) begin
-      flight_word[position]   <= flight_word[position-1];
+    for (int unsigned position = 2; position <= SCATTER_WRITE_STAGE; position++) begin
+      flight_scatter[position] <= flight_scatter[position-1];
+      flight_word[position] <= flight_word[position-1];
       flight_groups[position] <= flight_groups[position-1];
     end
   end
 
   always_comb begin
     overlap = 1'b0;
-    for (int unsigned position = 1; position <= WRITE_STAGE; position++) begin
+    drain_overlap = 1'b0;
+    for (int unsigned position = 1; position <= SCATTER_WRITE_STAGE; position++) begin
       if (flight_valid[position] && flight_word[position] == step_word &&
           (flight_groups[position] & step_write_groups) != '0) begin
         overlap = 1'b1;
       end
+      if (flight_valid[position] && flight_word[position] == read_address &&
+          flight_groups[position] != '0) begin
+        drain_overlap = 1'b1;
+      end
     end
   end
+
+  one_write_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gather_write && scatter_write));
+
+  row_drain_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_read && read_row |-> !drain_overlap);
 
   step_over_write_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) !(step_valid && step_ready && overlap));
@@ -120,7 +174,9 @@ module mk_reduce_chk
         step_first_row,
         step_row_end,
         step_bag_end,
-        step_discard
+        step_discard,
+        step_scatter,
+        step_error
       }
   ));
 
@@ -131,7 +187,11 @@ module mk_reduce_chk
   logic [ACC_WORDS-1:0] closed;
   logic claim;
 
-  assign claim = open_valid && open_ready && open_bag.words != '0;
+  assign claim = open_valid && open_ready;
+
+  // empty bags go from the streamer to the output writer and never claim words
+  no_empty_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid |-> open_bag.words != '0);
 
   always_comb begin
     claim_words = '0;
@@ -161,7 +221,7 @@ module mk_reduce_chk
     for (int unsigned word = 0; word < ACC_WORDS; word++) begin
       if (!rst_n || (claim && claim_words[word])) begin
         written_groups[word] <= '0;
-      end else if (step_valid && step_ready && step_word == acc_word_t'(word)) begin
+      end else if (accept && !step_scatter_kind && step_word == acc_word_t'(word)) begin
         written_groups[word] <= written_groups[word] | step_write_groups;
       end
     end
@@ -169,11 +229,11 @@ module mk_reduce_chk
 
   drain_tiles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_read |-> tile_read_enable == written_groups[drain_address]);
+      drain_read && !read_row |-> tile_read_enable == written_groups[drain_address]);
 
   drain_tiles_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_read |-> written_groups[drain_address] != '0);
+      drain_read && !read_row |-> written_groups[drain_address] != '0);
 
   region_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) claim |-> (live & claim_words) == '0);
@@ -211,9 +271,9 @@ module mk_reduce_chk
       {drain_word, drain_word_last}
   ));
 
-  drain_empty_words :
+  drain_never_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_bag_valid |-> drain_bag.empty == (drain_bag.words == '0));
+      drain_bag_valid |-> !drain_bag.empty && drain_bag.words != '0);
 
   word_register_free :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> !word_valid);
@@ -239,7 +299,7 @@ module mk_reduce_chk
   logic push;
 
   assign word_transfer = drain_word_valid && drain_word_ready;
-  assign push = drain_started && !drain_started_empty;
+  assign push = drain_started;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,10 +334,204 @@ module mk_reduce_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       word_transfer |-> drain_word_last == (words_sent + 5'd1 == word_queue[word_queue_read]));
 
+  // gradient tiles are enabled only by the steps that use them
+  gradient_write_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gradient_write_enable != '0 |-> accept && step_scatter.kind == ENTRY_GRADIENT);
+
+  gradient_read_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gradient_read_enable != '0 |-> accept && step_update);
+
+  gradient_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(gradient_read_enable != '0 && gradient_write_enable != '0));
+
+  // close and row drain handshakes
+  close_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid && !close_ready |=>
+      close_valid && $stable(
+      close_request
+  ));
+
+  row_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_ready |=>
+      row_valid && $stable(
+      row
+  ));
+
+  row_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) row_word_valid && !row_word_ready |=>
+      row_word_valid && $stable(
+      {row_word, row_word_last}
+  ));
+
+  close_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> close_request.words != '0 && 32'(close_request.words) <= MAX_BAG_WORDS);
+
+  // Destinations between their close and the read of their last word. Reads of row words come
+  // in close order, so a queue of destinations pairs each last read with its close.
+  localparam int unsigned CLOSE_TRACK_DEPTH = 16;
+  localparam int unsigned CLOSE_TRACK_WIDTH = $clog2(CLOSE_TRACK_DEPTH);
+
+  logic [DESTINATIONS-1:0] draining;
+  destination_t close_track[CLOSE_TRACK_DEPTH];
+  logic [CLOSE_TRACK_WIDTH-1:0] close_track_write;
+  logic [CLOSE_TRACK_WIDTH-1:0] close_track_read;
+  logic [CLOSE_TRACK_WIDTH:0] close_track_count;
+  logic close_accept;
+  logic row_drained;
+
+  assign close_accept = close_valid && close_ready;
+  assign row_drained  = drain_read && read_row && read_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      draining <= '0;
+      close_track_write <= '0;
+      close_track_read <= '0;
+      close_track_count <= '0;
+    end else begin
+      if (row_drained) begin
+        draining[close_track[close_track_read]] <= 1'b0;
+        close_track_read <= close_track_read + CLOSE_TRACK_WIDTH'(1);
+      end
+      if (close_accept) begin
+        draining[close_request.destination] <= 1'b1;
+        close_track[close_track_write] <= close_request.destination;
+        close_track_write <= close_track_write + CLOSE_TRACK_WIDTH'(1);
+      end
+      close_track_count <= close_track_count + (CLOSE_TRACK_WIDTH + 1)'(close_accept) -
+          (CLOSE_TRACK_WIDTH + 1)'(row_drained);
+    end
+  end
+
+  close_of_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_accept |-> !draining[close_request.destination]);
+
+  close_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_accept |-> close_track_count < (CLOSE_TRACK_WIDTH + 1)'(CLOSE_TRACK_DEPTH));
+
+  row_drain_without_close :
+  assert property (@(posedge clk) disable iff (!rst_n) row_drained |-> close_track_count != '0);
+
+  step_of_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && step_update |-> !draining[step_scatter.destination]);
+
+  // row words against their headers
+  logic [4:0] row_queue[WORD_QUEUE_DEPTH];
+  logic [WORD_POINTER_WIDTH-1:0] row_queue_write;
+  logic [WORD_POINTER_WIDTH-1:0] row_queue_read;
+  logic [WORD_COUNT_WIDTH-1:0] row_queue_count;
+  logic [4:0] row_words_sent;
+  logic row_transfer;
+  logic row_push;
+
+  assign row_transfer = row_word_valid && row_word_ready;
+  assign row_push = row_valid && row_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_queue_write <= '0;
+      row_queue_read  <= '0;
+      row_queue_count <= '0;
+      row_words_sent  <= '0;
+    end else begin
+      if (row_push) begin
+        row_queue[row_queue_write] <= row.words;
+        row_queue_write <= row_queue_write + WORD_POINTER_WIDTH'(1);
+      end
+      if (row_transfer && row_word_last) begin
+        row_queue_read <= row_queue_read + WORD_POINTER_WIDTH'(1);
+        row_words_sent <= '0;
+      end else if (row_transfer) begin
+        row_words_sent <= row_words_sent + 5'd1;
+      end
+      row_queue_count <= row_queue_count + WORD_COUNT_WIDTH'(row_push) -
+          WORD_COUNT_WIDTH'(row_transfer && row_word_last);
+    end
+  end
+
+  row_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_push |-> row_queue_count < WORD_COUNT_WIDTH'(WORD_QUEUE_DEPTH));
+
+  row_word_without_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row_transfer |-> row_queue_count != '0);
+
+  row_word_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_transfer |-> row_word_last == (row_words_sent + 5'd1 == row_queue[row_queue_read]));
+
+  // one occurrence pulse per accepted occurrence, in acceptance order
+  localparam int unsigned OCCURRENCE_DEPTH = 8;
+  localparam int unsigned OCCURRENCE_WIDTH = $clog2(OCCURRENCE_DEPTH);
+
+  typedef struct packed {
+    destination_t destination;
+    logic bag_end;
+  } occurrence_t;
+
+  occurrence_t occurrences[OCCURRENCE_DEPTH];
+  logic [OCCURRENCE_WIDTH-1:0] occurrence_write;
+  logic [OCCURRENCE_WIDTH-1:0] occurrence_read;
+  logic [OCCURRENCE_WIDTH:0] occurrence_count;
+  logic occurrence_accept;
+
+  assign occurrence_accept = accept && step_update && step_row_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occurrence_write <= '0;
+      occurrence_read  <= '0;
+      occurrence_count <= '0;
+    end else begin
+      if (occurrence_accept) begin
+        occurrences[occurrence_write] <= '{
+            destination: step_scatter.destination,
+            bag_end: step_bag_end
+        };
+        occurrence_write <= occurrence_write + OCCURRENCE_WIDTH'(1);
+      end
+      if (occurrence_valid) occurrence_read <= occurrence_read + OCCURRENCE_WIDTH'(1);
+      occurrence_count <= occurrence_count + (OCCURRENCE_WIDTH + 1)'(occurrence_accept) -
+          (OCCURRENCE_WIDTH + 1)'(occurrence_valid);
+    end
+  end
+
+  occurrence_pulse_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) occurrence_valid |-> occurrence_count != '0);
+
+  occurrence_pulse_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occurrence_valid |-> occurrences[occurrence_read].destination == occurrence_destination &&
+      occurrences[occurrence_read].bag_end == occurrence_bag_end);
+
+  occurrence_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(occurrence_count) <= SCATTER_WRITE_STAGE);
+
+  occurrence_pulse_missing :
+  assert property (@(posedge clk) disable iff (!rst_n) pipeline_empty |-> occurrence_count == '0);
+
+  // a flag follows its occurrence's pulse by one cycle
+  flag_with_occurrence :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_flagged != '0 |-> $past(
+      occurrence_valid
+  ));
+
+  flag_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rows_flagged) <= 1);
+
 endmodule
 
 bind mk_reduce mk_reduce_chk #(
-    .WRITE_STAGE(WRITE_STAGE)
+    .WRITE_STAGE(WRITE_STAGE),
+    .SCATTER_WRITE_STAGE(SCATTER_WRITE_STAGE)
 ) u_mk_reduce_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -293,11 +547,17 @@ bind mk_reduce mk_reduce_chk #(
     .step_row_end(step.row_end),
     .step_bag_end(step.bag_end),
     .step_discard(step.discard),
+    .step_scatter(step.scatter),
+    .step_error(step.error),
     .step_write_groups(step_groups),
     .tile_read_enable(tile_read_enable),
     .tile_read_address(tile_read_address),
     .tile_write_enable(tile_write_enable),
-    .tile_write_address(write_stage.word),
+    .tile_write_address(tile_write_address),
+    .gather_write(write_allowed),
+    .scatter_write(scatter_write),
+    .gradient_read_enable(gradient_read_enable),
+    .gradient_write_enable(gradient_write_enable),
     .open_valid(open.valid),
     .open_ready(open.ready),
     .open_bag(open.bag),
@@ -315,13 +575,30 @@ bind mk_reduce mk_reduce_chk #(
     .drain_word(drain.word),
     .drain_word_last(drain.word_last),
     .drain_started(u_bags.drain_start),
-    .drain_started_empty(u_bags.current.empty),
     .drain_started_words(u_bags.current_words),
     .drain_address(drain_address),
+    .read_row(read_row),
+    .read_address(read_address),
+    .read_last(read_last),
     .read_pending(read_pending),
     .word_valid(word_valid_q),
     .drain_starved(drain_starved),
     .drain_read(drain_read),
     .aborted(jobs.aborted),
-    .write_slot(write_stage.slot)
+    .write_slot(write_stage.slot),
+    .close_valid(close.valid),
+    .close_ready(close.ready),
+    .close_request(close.request),
+    .row_valid(row_drain.row_valid),
+    .row_ready(row_drain.row_ready),
+    .row(row_drain.row),
+    .row_word_valid(row_drain.word_valid),
+    .row_word_ready(row_drain.word_ready),
+    .row_word(row_drain.word),
+    .row_word_last(row_drain.word_last),
+    .occurrence_valid(status.occurrence_valid),
+    .occurrence_destination(status.occurrence_destination),
+    .occurrence_bag_end(status.occurrence_bag_end),
+    .pipeline_empty(stage_valid == '0),
+    .rows_flagged(events.rows_flagged)
 );

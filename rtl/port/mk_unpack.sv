@@ -41,6 +41,7 @@ module mk_unpack
     logic error;
     logic [63:0] tail;
     dim_t dim;
+    scatter_tag_t scatter;
   } input_entry_t;
 
   typedef struct packed {
@@ -53,6 +54,8 @@ module mk_unpack
     logic row_end;
     logic bag_end;
     logic discard;
+    scatter_tag_t scatter;
+    logic error;
     lane_class_e lane_class;
   } step_control_t;
 
@@ -87,6 +90,7 @@ module mk_unpack
     incoming.error = beat.info.error;
     incoming.tail = beat.info.tail;
     incoming.dim = jobs.job[beat.info.slot].table_desc.dim;
+    incoming.scatter = beat.info.scatter;
   end
 
   logic input_write_index;
@@ -243,6 +247,8 @@ module mk_unpack
     emitted.row_end = next_remaining == '0;
     emitted.bag_end = next_remaining == '0 && head.last_row;
     emitted.discard = skip;
+    emitted.scatter = head.scatter;
+    emitted.error = head.error;
     if (zero_values) emitted.lane_class = CLASS_FLOAT32;
     else if (format == FORMAT_FP32) emitted.lane_class = CLASS_FLOAT32;
     else if (format == FORMAT_FP16) emitted.lane_class = CLASS_FLOAT16;
@@ -424,6 +430,8 @@ module mk_unpack
     step.row_end = stage[LATENCY].row_end;
     step.bag_end = stage[LATENCY].bag_end;
     step.discard = stage[LATENCY].discard;
+    step.scatter = stage[LATENCY].scatter;
+    step.error = stage[LATENCY].error;
     step.value = stage[LATENCY].lane_class == CLASS_DEQUANT ? dequant_value : float_value;
   end
 

@@ -19,6 +19,8 @@ module mk_unpack_chk
     input logic step_row_end,
     input logic step_bag_end,
     input logic step_discard,
+    input scatter_tag_t step_scatter,
+    input logic step_error,
     input logic head_pop,
     input logic head_last,
     input logic rows_left
@@ -80,6 +82,10 @@ module mk_unpack_chk
       step_bag_end
   ) && $stable(
       step_discard
+  ) && $stable(
+      step_scatter
+  ) && $stable(
+      step_error
   ));
 
   step_value_stable :
@@ -116,6 +122,8 @@ bind mk_unpack mk_unpack_chk u_mk_unpack_chk (
     .step_row_end(step.row_end),
     .step_bag_end(step.bag_end),
     .step_discard(step.discard),
+    .step_scatter(step.scatter),
+    .step_error(step.error),
     .head_pop(head_pop),
     .head_last(head.last),
     .rows_left(next_remaining != '0)

@@ -22,6 +22,9 @@ module tb_lanes;
   mk_step_if steps ();
   mk_open_if claim ();
   mk_drain_if drain ();
+  mk_close_if close ();
+  mk_row_drain_if row_drain ();
+  mk_update_status_if status ();
   mk_job_event_if events ();
   logic unpack_busy;
   logic reduce_busy;
@@ -42,14 +45,19 @@ module tb_lanes;
       .open(claim),
       .jobs(jobs),
       .drain(drain),
+      .close(close),
+      .row_drain(row_drain),
+      .status(status),
       .events(events),
       .busy(reduce_busy)
   );
 
   assign jobs.start_valid = 1'b0;
-  assign jobs.start_slot  = '0;
-  assign drain.bag_ready  = 1'b1;
+  assign jobs.start_slot = '0;
+  assign drain.bag_ready = 1'b1;
   assign drain.word_ready = 1'b1;
+  assign row_drain.row_ready = 1'b1;
+  assign row_drain.word_ready = 1'b1;
 
   // clock edges of every lane group on each path
   int float_edges[LANE_GROUPS];
@@ -81,6 +89,23 @@ module tb_lanes;
     end
   end
 
+  // gradient tile accesses, and scatter steps that may make them
+  int gradient_reads [LANE_GROUPS];
+  int gradient_writes[LANE_GROUPS];
+  int scatter_steps  [LANE_GROUPS];
+
+  always @(posedge clk) begin
+    if (counting) begin
+      for (int g = 0; g < LANE_GROUPS; g++) begin
+        if (u_reduce.gradient_read_enable[g]) gradient_reads[g]++;
+        if (u_reduce.gradient_write_enable[g]) gradient_writes[g]++;
+        if (steps.valid && steps.ready && steps.scatter.kind != ENTRY_GATHER && steps.groups[g]) begin
+          scatter_steps[g]++;
+        end
+      end
+    end
+  end
+
   task automatic clear_counts();
     for (int g = 0; g < LANE_GROUPS; g++) begin
       float_edges[g] = 0;
@@ -88,6 +113,9 @@ module tb_lanes;
       fma_edges[g] = 0;
       step_count[g] = 0;
       drain_tiles[g] = 0;
+      gradient_reads[g] = 0;
+      gradient_writes[g] = 0;
+      scatter_steps[g] = 0;
     end
   endtask
 
@@ -240,7 +268,115 @@ module tb_lanes;
       if (float_edges[g] != 0 || dequant_edges[g] != 0 || fma_edges[g] != 0) begin
         $fatal(1, "group %0d clocked while idle", g);
       end
+      if (gradient_reads[g] != 0 || gradient_writes[g] != 0) begin
+        $fatal(1, "gradient tile %0d enabled while idle", g);
+      end
     end
+  endtask
+
+  // one row of beats, or one beat without data for a row with no beats
+  task automatic send_row(row_request_t request, logic zero);
+    int beats;
+    beats = zero ? 1 : (int'(request.bytes) + ROW_BEAT_BYTES - 1) / ROW_BEAT_BYTES;
+    for (int index = 0; index < beats; index++) begin
+      beat.valid = 1'b1;
+      beat.first = index == 0;
+      beat.last  = index == beats - 1;
+      for (int word = 0; word < ROW_DATA_WIDTH / 32; word++) begin
+        beat.data[32*word+:32] = $urandom & 32'h3BFF_3BFF;
+      end
+      beat.info = '0;
+      beat.info.bag = request.bag;
+      beat.info.bytes = request.bytes;
+      beat.info.format = request.format;
+      beat.info.weight = request.weight;
+      beat.info.zero = zero;
+      beat.info.last_row = 1'b1;
+      beat.info.scatter = request.scatter;
+      do @(posedge clk); while (!beat.ready);
+      #1;
+    end
+    beat.valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(string name);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > ROW_TIMEOUT) $fatal(1, "%s: the lanes did not go idle", name);
+    end while (!idle());
+  endtask
+
+  // A gradient load, an open and a join of one fp16 row, then its close and drain. Only the
+  // row's lane groups may clock or enable a gradient tile, and a tile only for its steps.
+  task automatic run_scatter(string name, int dim, int expected_active);
+    row_request_t request;
+    group_mask_t allowed;
+    int active;
+
+    jobs.job[0].table_desc.dim = dim_t'(dim);
+    jobs.job[0].table_desc.format = FORMAT_FP16;
+    jobs.job[0].scatter = 1'b1;
+    allowed = row_groups(dim, FORMAT_FP16);
+    clear_counts();
+    counting = 1'b1;
+    #1;
+
+    request = '0;
+    request.bytes = row_bytes(dim_t'(dim), FORMAT_FP16);
+    request.format = FORMAT_FP16;
+    request.weight = 32'h3F80_0000;
+    request.bag = acc_word_t'(4);
+    request.scatter = '{kind: ENTRY_GRADIENT, destination: '0, gradient: '0};
+    send_row(request, 1'b0);
+    request.bag = acc_word_t'(2);
+    request.scatter = '{kind: ENTRY_OPEN, destination: destination_t'(2), gradient: 4};
+    send_row(request, 1'b0);
+    request.scatter.kind = ENTRY_JOIN;
+    send_row(request, 1'b1);
+    wait_idle(name);
+
+    #1;
+    close.valid = 1'b1;
+    close.request = '{
+        slot: '0,
+        destination: destination_t'(2),
+        closing: '0,
+        base: acc_word_t'(2),
+        words: bag_words(dim_t'(dim)),
+        address: '0
+    };
+    do @(posedge clk); while (!close.ready);
+    #1 close.valid = 1'b0;
+    wait_idle(name);
+    repeat (IDLE_CYCLES) @(posedge clk);
+    counting = 1'b0;
+
+    active   = 0;
+    for (int g = 0; g < LANE_GROUPS; g++) begin
+      if (!allowed[g] && (float_edges[g] != 0 || fma_edges[g] != 0 || gradient_reads[g] != 0 ||
+                          gradient_writes[g] != 0)) begin
+        $fatal(1, "%s: group %0d outside the row clocked or enabled its gradient tile", name, g);
+      end
+      if (dequant_edges[g] != 0) $fatal(1, "%s: group %0d clocked on the dequantize path", name, g);
+      if (gradient_reads[g] + gradient_writes[g] != scatter_steps[g]) begin
+        $fatal(1, "%s: gradient tile %0d enabled %0d times for %0d steps", name, g,
+               gradient_reads[g] + gradient_writes[g], scatter_steps[g]);
+      end
+      if (allowed[g] && (gradient_writes[g] == 0 || gradient_reads[g] == 0)) begin
+        $fatal(1, "%s: gradient tile %0d never written or read", name, g);
+      end
+      if (allowed[g]) active++;
+    end
+    if (active != expected_active) begin
+      $fatal(1, "%s: %0d active lane groups, expected %0d", name, active, expected_active);
+    end
+    check_drain(name, dim);
+    jobs.job[0].scatter = 1'b0;
+    $display("%-14s gradient load, open and join, %0d of %0d lane groups active", name, active,
+             LANE_GROUPS);
   endtask
 
   initial begin
@@ -254,6 +390,8 @@ module tb_lanes;
     beat.info = '0;
     claim.valid = 1'b0;
     claim.bag = '0;
+    close.valid = 1'b0;
+    close.request = '0;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       jobs.job[slot] = '0;
       jobs.active[slot] = 1'b1;
@@ -274,6 +412,9 @@ module tb_lanes;
     run_row("int4 dim 128", 128, FORMAT_INT4, 8);
     run_row("int4 dim 40", 40, FORMAT_INT4, 5);
     run_row("fp32 dim 100", 100, FORMAT_FP32, 8);
+    check_quiet();
+    run_scatter("scatter dim 40", 40, 5);
+    run_scatter("scatter dim 72", 72, 8);
     check_quiet();
 
     $display("PASS");

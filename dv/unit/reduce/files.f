@@ -5,17 +5,25 @@ rtl/if/mk_open_if.sv
 rtl/if/mk_job_if.sv
 rtl/if/mk_drain_if.sv
 rtl/if/mk_job_event_if.sv
+rtl/if/mk_close_if.sv
+rtl/if/mk_row_drain_if.sv
+rtl/if/mk_update_status_if.sv
 rtl/lib/mk_ram_1r1w.sv
 rtl/lib/mk_ram_1r1w_chk.sv
 rtl/lib/mk_clock_gate.sv
 rtl/lib/mk_clock_gate_chk.sv
+rtl/lib/mk_fifo.sv
+rtl/lib/mk_fifo_chk.sv
 rtl/fp/mk_fp_lzc.sv
 rtl/fp/mk_fp_align.sv
 rtl/fp/mk_fp_round.sv
+rtl/fp/mk_fp_narrow.sv
 rtl/fp/mk_fp_normalize.sv
+rtl/fp/mk_fp_widen.sv
 rtl/fp/mk_fp_fma.sv
 rtl/fp/mk_fp_max.sv
 rtl/port/mk_reduce_group.sv
 rtl/port/mk_reduce_bags.sv
+rtl/port/mk_reduce_rows.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_chk.sv

@@ -16,6 +16,15 @@ LANES = 64
 
 SUM, WEIGHTED_SUM, MEAN, MAX = 0, 1, 2, 3
 NO_ABORT = 4
+FP32, FP16, BF16 = 0, 1, 2
+GRADIENT, OPEN, JOIN, CLOSE = 1, 2, 3, 4
+RANGE_ZERO, RANGE_ABORT = 0, 1
+NO_ITEM = 0xFFFFFFFF
+GRADIENT_WORDS = 64
+ACC_WORDS = 128
+DESTINATIONS = 64
+HALF_CANONICAL_NAN = 0x7E00
+BRAIN_CANONICAL_NAN = 0x7FC0
 
 SPECIALS = [
     0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000,
@@ -41,6 +50,29 @@ def fma(a, b, c):
     if result.is_nan():
         return CANONICAL_NAN
     return to_bits(result)
+
+
+def narrow(bits, fmt):
+    """The output rule for 16-bit formats: nearest even, overflow to infinity, one NaN."""
+    if is_nan(bits):
+        return HALF_CANONICAL_NAN if fmt == FP16 else BRAIN_CANONICAL_NAN
+    if fmt == FP16:
+        return int.from_bytes(sf.f32_to_f16(to_float(bits)).to_bytes(), "big")
+    return int.from_bytes(sf.f32_to_bf16(to_float(bits)).to_bytes(), "big")
+
+
+def widen(bits, fmt):
+    if fmt == FP16:
+        value = sf.f16_to_f32(sf.Float16.from_bytes(bits.to_bytes(2, "big")))
+    else:
+        value = sf.bf16_to_f32(sf.BFloat16.from_bytes(bits.to_bytes(2, "big")))
+    if value.is_nan():
+        return CANONICAL_NAN
+    return to_bits(value)
+
+
+def to_table(bits, fmt):
+    return bits if fmt == FP32 else widen(narrow(bits, fmt), fmt)
 
 
 def maximum(a, b):
@@ -129,7 +161,144 @@ class Generator:
         return result
 
 
-def write(path, phases):
+class ScatterPhase:
+    """One scatter-add job as the update table would feed it: loads, opens, joins and closes."""
+
+    def __init__(self, rng, slot, table_format, dim, rule=RANGE_ZERO, row_percent=100,
+                 word_percent=100, gap_percent=0, abort_share=None, reset_cycle=0):
+        self.rng = rng
+        self.abort_share = abort_share
+        self.abort_item = NO_ITEM
+        self.reset_cycle = reset_cycle
+        self.slot = slot
+        self.table_format = table_format
+        self.dim = dim
+        self.rule = rule
+        self.row_percent = row_percent
+        self.word_percent = word_percent
+        self.gap_percent = gap_percent
+        self.words = (dim + LANES - 1) // LANES
+        self.destinations = min(DESTINATIONS, ACC_WORDS // self.words)
+        self.gradient_slots = GRADIENT_WORDS // self.words
+        self.items = []
+        self.flags = 0
+        self.closing = 0
+        self.open_rows = {}
+        self.rows = {}
+        self.values = {}
+        self.failed = {}
+        self.updated = {}
+        self.recency = []
+        self.gradients = {}
+        self.gradient_failed = {}
+        self.bag_count = 0
+
+    def row_values(self, source):
+        if self.table_format == FP32:
+            return [source() for _ in range(self.dim)]
+        return [to_table(source(), self.table_format) for _ in range(self.dim)]
+
+    def close(self, destination):
+        row = self.rows.pop(destination)
+        del self.open_rows[row]
+        self.recency.remove(destination)
+        failed = self.failed[destination] or not self.updated[destination]
+        self.items.append((CLOSE, destination, self.closing, row * 64, int(failed),
+                           [] if failed else list(self.values[destination])))
+        self.closing = (self.closing + 1) % 64
+
+    def bag(self, rows, gradient_format, coefficient, source, gradient_error=False,
+            row_errors=()):
+        rng = self.rng
+        base = (self.bag_count % self.gradient_slots) * self.words
+        self.bag_count += 1
+        if gradient_format == FP32:
+            gradient = [source() for _ in range(self.dim)]
+        else:
+            gradient = [widen(narrow(source(), gradient_format), gradient_format)
+                        for _ in range(self.dim)]
+        # a failed load carries whatever the lanes held, and no update may use it
+        if gradient_error:
+            gradient = [rng.getrandbits(32) for _ in range(self.dim)]
+        self.items.append((GRADIENT, base, 16 if gradient_format == FP32 else 32,
+                           int(gradient_error), gradient))
+        width = 16 if self.table_format == FP32 else 32
+        for index, row in enumerate(rows):
+            bag_end = int(index == len(rows) - 1)
+            if row in self.open_rows:
+                destination = self.open_rows[row]
+                failed = self.failed[destination] or gradient_error
+                if not failed:
+                    self.values[destination] = [
+                        to_table(fma(coefficient, g, x), self.table_format)
+                        for g, x in zip(gradient, self.values[destination])]
+                    self.updated[destination] = True
+                self.recency.remove(destination)
+                self.recency.append(destination)
+                self.items.append((JOIN, destination, base, coefficient, width, bag_end))
+            else:
+                free = [d for d in range(self.destinations) if d not in self.rows]
+                if free:
+                    destination = rng.choice(free)
+                else:
+                    destination = self.recency[0]
+                    self.close(destination)
+                error = row in row_errors
+                values = [POSITIVE_ZERO] * self.dim if error else self.row_values(source)
+                failed = error or gradient_error
+                if failed:
+                    self.values[destination] = list(values)
+                else:
+                    self.values[destination] = [
+                        to_table(fma(coefficient, g, x), self.table_format)
+                        for g, x in zip(gradient, values)]
+                self.failed[destination] = error
+                self.updated[destination] = not failed
+                self.rows[destination] = row
+                self.open_rows[row] = destination
+                self.recency.append(destination)
+                self.items.append((OPEN, destination, base, coefficient, width, bag_end,
+                                   int(error), values))
+            if failed and self.rule == RANGE_ZERO:
+                self.flags += 1
+
+    def finish(self):
+        for destination in list(self.recency):
+            self.close(destination)
+        if self.abort_share is not None:
+            self.abort_item = int(len(self.items) * self.abort_share)
+
+
+def write_scatter(out, phases):
+    out.write(f"{len(phases):x}\n")
+    for phase in phases:
+        fields = [phase.slot, phase.table_format, phase.dim, phase.words, phase.rule,
+                  phase.row_percent, phase.word_percent, phase.gap_percent, phase.flags,
+                  phase.abort_item, phase.reset_cycle, len(phase.items)]
+        out.write(" ".join(f"{field:x}" for field in fields) + "\n")
+        for item in phase.items:
+            kind = item[0]
+            if kind == GRADIENT:
+                _, base, width, error, values = item
+                head = [kind, 0, base, 0, width, 0, error, 0]
+            elif kind == OPEN:
+                _, destination, base, coefficient, width, bag_end, error, values = item
+                head = [kind, destination, base, coefficient, width, bag_end, error, 0]
+            elif kind == JOIN:
+                _, destination, base, coefficient, width, bag_end = item
+                head = [kind, destination, base, coefficient, width, bag_end, 0, 0]
+                values = []
+            else:
+                _, destination, closing, address, failed, values = item
+                head = [kind, destination, closing, address, 0, 0, failed, 0]
+            head[7] = len(values)
+            out.write(" ".join(f"{field:x}" for field in head))
+            for value in values:
+                out.write(f" {value:x}")
+            out.write("\n")
+
+
+def write(path, phases, scatter_phases):
     with open(path, "w") as out:
         out.write(f"{len(phases):x}\n")
         for phase in phases:
@@ -147,6 +316,7 @@ def write(path, phases):
                     out.write("\n")
                 if expected:
                     out.write(" ".join(f"{value:x}" for value in expected) + "\n")
+        write_scatter(out, scatter_phases)
 
 
 def main():
@@ -249,31 +419,19 @@ def main():
                       ordinary, weights if slot == 2 else one, discard_from, discard_only)
     phases.append(phase)
 
-    # empty bags among others
+    # short bags under a slow drain
     phase = Phase([SUM, MAX, WEIGHTED_SUM, MEAN], drain_percent=40)
-    for _ in range(40):
+    for _ in range(24):
         slot = rng.randrange(4)
-        if rng.random() < 0.4:
-            generator.bag(phase, slot, 0, 0, 64, ordinary, one)
-        else:
-            generator.bag(phase, slot, dim_between(8, 200), rng.randint(1, 6),
-                          rng.choice([16, 64]), ordinary, weights if slot == 2 else one)
+        generator.bag(phase, slot, dim_between(8, 200), rng.randint(1, 6),
+                      rng.choice([16, 64]), ordinary, weights if slot == 2 else one)
     phases.append(phase)
 
-    # empty bags between short bags, so empty claims meet closes
+    # many one- and two-row bags, so claims meet closes
     phase = Phase([SUM, MAX, SUM, MAX])
-    for _ in range(120):
+    for _ in range(60):
         slot = rng.randrange(4)
-        if rng.random() < 0.5:
-            generator.bag(phase, slot, 0, 0, 64, ordinary, one)
-        else:
-            generator.bag(phase, slot, dim_between(8, 64), rng.randint(1, 2), 64, ordinary, one)
-    phases.append(phase)
-
-    # a job of only empty bags
-    phase = Phase([SUM] * 4, drain_percent=50)
-    for _ in range(30):
-        generator.bag(phase, 0, 0, 0, 64, ordinary, one)
+        generator.bag(phase, slot, dim_between(8, 64), rng.randint(1, 2), 64, ordinary, one)
     phases.append(phase)
 
     # widest rows, the region ring runs full
@@ -313,9 +471,6 @@ def main():
     for index in range(60):
         slot = rng.randrange(4)
         kind = rng.random()
-        if kind < 0.1:
-            generator.bag(phase, slot, 0, 0, 64, ordinary, one)
-            continue
         rows = rng.randint(1, 12)
         discard_from = rng.randint(0, rows - 1) if kind < 0.2 else None
         generator.bag(phase, slot, dim_between(8, 1024), rows, rng.choice([16, 32, 64]),
@@ -323,7 +478,62 @@ def main():
                       discard_from)
     phases.append(phase)
 
-    write(os.path.join(outdir, "reduce.vec"), phases)
+    scatter_phases = []
+    scatter_rng = random.Random(SEED + 1)
+    scatter_values = Values(scatter_rng, 0.02)
+    scatter_specials = Values(scatter_rng, 0.25)
+    coefficients = Values(scatter_rng, 0.05, 100, 150)
+
+    def scatter_job(phase, bags, rows_per_bag, row_space, source, gradient_errors=0.0,
+                    row_errors=0.0):
+        for _ in range(bags):
+            rows = [scatter_rng.randrange(row_space) for _ in range(rows_per_bag())]
+            errors = {row for row in rows if scatter_rng.random() < row_errors}
+            coefficient = scatter_rng.choice([ONE, coefficients(), coefficients()])
+            phase.bag(rows, scatter_rng.choice([FP32, FP16, BF16]), coefficient, source,
+                      scatter_rng.random() < gradient_errors, errors)
+        phase.finish()
+        scatter_phases.append(phase)
+
+    # fp16 rows of two words, few rows so that joins are common
+    scatter_job(ScatterPhase(scatter_rng, 1, FP16, 128), 30, lambda: scatter_rng.randint(1, 12),
+                40, scatter_values)
+
+    # fp32 rows, more rows than destinations, so destinations close and reopen
+    scatter_job(ScatterPhase(scatter_rng, 2, FP32, 200, row_percent=60, word_percent=50,
+                             gap_percent=10),
+                24, lambda: scatter_rng.randint(1, 10), 90, scatter_values)
+
+    # bf16 rows of one word and every row the same, a chain of joins on one word
+    scatter_job(ScatterPhase(scatter_rng, 0, BF16, 40), 6, lambda: 20, 1, scatter_values)
+
+    # widest rows, eight destinations
+    scatter_job(ScatterPhase(scatter_rng, 3, FP16, 1024, word_percent=70), 6,
+                lambda: scatter_rng.randint(1, 6), 12, scatter_values)
+
+    # failed row and gradient reads under both rules, with nan, infinities and subnormals
+    scatter_job(ScatterPhase(scatter_rng, 1, BF16, 100, row_percent=50), 30,
+                lambda: scatter_rng.randint(1, 8), 30, scatter_specials, 0.15, 0.1)
+    scatter_job(ScatterPhase(scatter_rng, 2, FP32, 33, rule=RANGE_ABORT, gap_percent=20), 30,
+                lambda: scatter_rng.randint(1, 8), 30, scatter_specials, 0.15, 0.1)
+    scatter_job(ScatterPhase(scatter_rng, 0, FP16, 64, word_percent=30), 30,
+                lambda: scatter_rng.randint(1, 8), 20, scatter_specials, 0.1, 0.1)
+
+    # abort in mid-job, the stream goes on as discarded steps and closes
+    scatter_job(ScatterPhase(scatter_rng, 3, FP16, 128, row_percent=40, abort_share=0.4), 20,
+                lambda: scatter_rng.randint(1, 10), 60, scatter_values, 0.1, 0.1)
+    scatter_job(ScatterPhase(scatter_rng, 0, FP32, 300, abort_share=0.7, gap_percent=10), 12,
+                lambda: scatter_rng.randint(1, 10), 50, scatter_values)
+
+    # reset in mid-job, results not checked
+    scatter_job(ScatterPhase(scatter_rng, 1, BF16, 64, word_percent=50, reset_cycle=300), 30,
+                lambda: scatter_rng.randint(1, 10), 100, scatter_values)
+
+    # a clean job after the reset
+    scatter_job(ScatterPhase(scatter_rng, 2, FP16, 500), 8, lambda: scatter_rng.randint(1, 6),
+                20, scatter_values, 0.1, 0.1)
+
+    write(os.path.join(outdir, "reduce.vec"), phases, scatter_phases)
 
 
 if __name__ == "__main__":

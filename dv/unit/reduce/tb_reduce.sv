@@ -19,6 +19,9 @@ module tb_reduce;
   mk_open_if open ();
   mk_job_if jobs ();
   mk_drain_if drain ();
+  mk_close_if close ();
+  mk_row_drain_if row_drain ();
+  mk_update_status_if status ();
   mk_job_event_if events ();
   logic busy;
 
@@ -26,6 +29,9 @@ module tb_reduce;
   mk_open_if twin_open ();
   mk_job_if twin_jobs ();
   mk_drain_if twin_drain ();
+  mk_close_if twin_close ();
+  mk_row_drain_if twin_row_drain ();
+  mk_update_status_if twin_status ();
   mk_job_event_if twin_events ();
   logic twin_busy;
 
@@ -36,6 +42,9 @@ module tb_reduce;
       .open(open),
       .jobs(jobs),
       .drain(drain),
+      .close(close),
+      .row_drain(row_drain),
+      .status(status),
       .events(events),
       .busy(busy)
   );
@@ -49,6 +58,9 @@ module tb_reduce;
       .open(twin_open),
       .jobs(twin_jobs),
       .drain(twin_drain),
+      .close(twin_close),
+      .row_drain(twin_row_drain),
+      .status(twin_status),
       .events(twin_events),
       .busy(twin_busy)
   );
@@ -64,6 +76,12 @@ module tb_reduce;
   assign twin_step.row_end = step.row_end;
   assign twin_step.bag_end = step.bag_end;
   assign twin_step.discard = step.discard;
+  assign twin_step.scatter = step.scatter;
+  assign twin_step.error = step.error;
+  assign twin_close.valid = close.valid;
+  assign twin_close.request = close.request;
+  assign twin_row_drain.row_ready = row_drain.row_ready;
+  assign twin_row_drain.word_ready = row_drain.word_ready;
   assign twin_open.valid = open.valid;
   assign twin_open.bag = open.bag;
   assign twin_jobs.active = jobs.active;
@@ -104,6 +122,36 @@ module tb_reduce;
   int row_first_value[$];
   logic [31:0] values[$];
   logic [31:0] expected[$];
+
+  // scatter phases and their items: gradient loads, opens, joins and closes in issue order
+  localparam int ITEM_GRADIENT = 1;
+  localparam int ITEM_JOIN = 3;
+  localparam int ITEM_CLOSE = 4;
+
+  int scatter_count;
+  int scatter_slot[$];
+  int scatter_format[$];
+  int scatter_dim[$];
+  int scatter_words[$];
+  int scatter_rule[$];
+  int scatter_row_percent[$];
+  int scatter_word_percent[$];
+  int scatter_gap_percent[$];
+  int scatter_flags[$];
+  int scatter_abort_item[$];
+  int scatter_reset_cycle[$];
+  int scatter_first_item[$];
+  int scatter_items[$];
+
+  int item_kind[$];
+  int item_destination[$];
+  longint unsigned item_second[$];
+  longint unsigned item_third[$];
+  int item_width[$];
+  int item_bag_end[$];
+  int item_error[$];
+  int item_first_value[$];
+  logic [31:0] item_values[$];
 
   task automatic read_vectors();
     string directory;
@@ -173,6 +221,41 @@ module tb_reduce;
         end
       end
     end
+    count = $fscanf(fd, "%h", scatter_count);
+    for (int phase = 0; phase < scatter_count; phase++) begin
+      int fields[12];
+      for (int index = 0; index < 12; index++) count = $fscanf(fd, "%h", fields[index]);
+      scatter_slot.push_back(fields[0]);
+      scatter_format.push_back(fields[1]);
+      scatter_dim.push_back(fields[2]);
+      scatter_words.push_back(fields[3]);
+      scatter_rule.push_back(fields[4]);
+      scatter_row_percent.push_back(fields[5]);
+      scatter_word_percent.push_back(fields[6]);
+      scatter_gap_percent.push_back(fields[7]);
+      scatter_flags.push_back(fields[8]);
+      scatter_abort_item.push_back(fields[9]);
+      scatter_reset_cycle.push_back(fields[10]);
+      scatter_first_item.push_back(item_kind.size());
+      scatter_items.push_back(fields[11]);
+      for (int item = 0; item < fields[11]; item++) begin
+        longint unsigned head[8];
+        for (int index = 0; index < 8; index++) count = $fscanf(fd, "%h", head[index]);
+        item_kind.push_back(int'(head[0]));
+        item_destination.push_back(int'(head[1]));
+        item_second.push_back(head[2]);
+        item_third.push_back(head[3]);
+        item_width.push_back(int'(head[4]));
+        item_bag_end.push_back(int'(head[5]));
+        item_error.push_back(int'(head[6]));
+        item_first_value.push_back(item_values.size());
+        for (int element = 0; element < int'(head[7]); element++) begin
+          logic [31:0] word;
+          count = $fscanf(fd, "%h", word);
+          item_values.push_back(word);
+        end
+      end
+    end
     if (count != 1) $fatal(1, "vector file ended early");
     $fclose(fd);
   endtask
@@ -190,23 +273,38 @@ module tb_reduce;
   logic sampled_word_last;
   logic [JOB_SLOTS-1:0][2:0] sampled_discarded;
   logic sampled_busy;
+  logic sampled_close_fire;
+  logic sampled_row_fire;
+  row_drain_t sampled_row;
+  logic sampled_row_word_fire;
+  lane_data_t sampled_row_word;
+  lane_data_t sampled_twin_row_word;
+  logic sampled_row_word_last;
+  logic sampled_occurrence;
+  destination_t sampled_occurrence_destination;
+  logic sampled_occurrence_bag_end;
+  logic [JOB_SLOTS-1:0][2:0] sampled_flagged;
   logic header_pending;
   int header_seen_cycle;
   int abort_edge;
 
   // situations the phases must reach
-  localparam int COVER_POINTS = 10;
+  localparam int COVER_POINTS = 14;
   string cover_names[COVER_POINTS] = '{
       "scoreboard hold",
       "max read conflict",
       "starved drain hold",
       "claim waits for words",
-      "empty claim waits",
       "bag discarded at close",
       "bag discarded at drain",
       "aborted write dropped",
       "ring wraps",
-      "empty claim beside a close"
+      "step waits for its drain",
+      "close queue full",
+      "row word held",
+      "failed join",
+      "kept row value",
+      "join waits for a join"
   };
   int cover_counts[COVER_POINTS];
 
@@ -216,14 +314,18 @@ module tb_reduce;
     hit[1] = step.valid && !u_dut.hazard && u_dut.step_sum_read &&
         (u_dut.step_groups & u_dut.max_read_groups) != '0;
     hit[2] = step.valid && u_dut.drain_starved && u_dut.step_reads;
-    hit[3] = open.valid && !open.ready && open.bag.words != '0;
-    hit[4] = open.valid && !open.ready && open.bag.words == '0;
-    hit[5] = u_dut.u_bags.close && u_dut.u_bags.close_discard;
-    hit[6] = u_dut.u_bags.drain_discard;
-    hit[7] = u_dut.stage_valid[u_dut.WRITE_STAGE] && u_dut.write_stage.groups != '0 &&
+    hit[3] = open.valid && !open.ready;
+    hit[4] = u_dut.u_bags.close && u_dut.u_bags.close_discard;
+    hit[5] = u_dut.u_bags.drain_discard;
+    hit[6] = u_dut.stage_valid[u_dut.WRITE_STAGE] && u_dut.write_stage.groups != '0 &&
         jobs.aborted[u_dut.write_stage.slot];
-    hit[8] = open.valid && open.ready && 32'(open.base) + 32'(open.bag.words) > ACC_WORDS;
-    hit[9] = open.valid && open.bag.words == '0 && u_dut.u_bags.close_push;
+    hit[7] = open.valid && open.ready && 32'(open.base) + 32'(open.bag.words) > ACC_WORDS;
+    hit[8] = step.valid && u_dut.step_update && u_dut.step_hold;
+    hit[9] = close.valid && !close.ready;
+    hit[10] = row_drain.word_valid && !row_drain.word_ready;
+    hit[11] = step.valid && step.ready && u_dut.step_join && u_dut.occurrence_failed;
+    hit[12] = step.valid && step.ready && u_dut.step_open && u_dut.occurrence_failed;
+    hit[13] = step.valid && u_dut.step_join && u_dut.hazard;
     for (int point = 0; point < COVER_POINTS; point++) cover_counts[point] += int'(hit[point]);
   endtask
 
@@ -247,7 +349,18 @@ module tb_reduce;
     if (drain.bag_valid && !header_pending) header_seen_cycle = cycle;
     header_pending = drain.bag_valid && !bag_fire;
     if (rst_n) sample_cover();
-    if (events.bags_sent != '0 || events.bags_written != '0 || events.rows_flagged != '0 ||
+    sampled_close_fire = close.valid && close.ready;
+    sampled_row_fire = row_drain.row_valid && row_drain.row_ready;
+    sampled_row = row_drain.row;
+    sampled_row_word_fire = row_drain.word_valid && row_drain.word_ready;
+    sampled_row_word = row_drain.word;
+    sampled_twin_row_word = twin_row_drain.word;
+    sampled_row_word_last = row_drain.word_last;
+    sampled_occurrence = status.occurrence_valid;
+    sampled_occurrence_destination = status.occurrence_destination;
+    sampled_occurrence_bag_end = status.occurrence_bag_end;
+    sampled_flagged = events.rows_flagged;
+    if (events.bags_sent != '0 || events.bags_written != '0 || events.port_done != '0 ||
         events.index_error != '0 || events.read_error != '0 || events.write_error != '0 ||
         events.stream_done != '0 || events.offset_error != '0 || events.array_error != '0) begin
       $fatal(1, "event fields of other units driven");
@@ -344,6 +457,8 @@ module tb_reduce;
     step.row_end = discard || current_step == current_steps - 1;
     step.bag_end = (discard || current_step == current_steps - 1) && row == bag_rows[bag] - 1;
     step.discard = discard;
+    step.scatter = '0;
+    step.error = 1'($urandom);
   endtask
 
   task automatic idle_step();
@@ -354,6 +469,8 @@ module tb_reduce;
     step.slot = slot_t'($urandom);
     step.first_row = 1'($urandom);
     step.discard = 1'($urandom);
+    step.scatter = scatter_tag_t'($urandom);
+    step.error = 1'($urandom);
   endtask
 
   task automatic start_row();
@@ -429,7 +546,7 @@ module tb_reduce;
         header.output_address != address_t'(bag_address[bag]) ||
         header.words != 5'(words_of(
             bag_dim[bag]
-        )) || header.empty != (bag_dim[bag] == 0)) begin
+        )) || header.empty) begin
       $fatal(1, "bag %0d header %p", bag, header);
     end
     if (int'(header.slot) == abort_slot && abort_edge >= 0 && header_seen_cycle > abort_edge + 1) begin
@@ -438,7 +555,7 @@ module tb_reduce;
     end
     bag_state[bag] = BAG_DRAINED;
     drained_count[bag_slot[bag]]++;
-    if (bag_dim[bag] != 0) header_bags.push_back(bag);
+    header_bags.push_back(bag);
   endtask
 
   function automatic bit phase_finished();
@@ -462,7 +579,16 @@ module tb_reduce;
         (drain.bag_valid && drain.bag !== twin_drain.bag) ||
         drain.word_valid !== twin_drain.word_valid ||
         (drain.word_valid && drain.word_last !== twin_drain.word_last) ||
-        events.bags_discarded !== twin_events.bags_discarded || busy !== twin_busy) begin
+        events.bags_discarded !== twin_events.bags_discarded || busy !== twin_busy ||
+        close.ready !== twin_close.ready || row_drain.row_valid !== twin_row_drain.row_valid ||
+        (row_drain.row_valid && row_drain.row !== twin_row_drain.row) ||
+        row_drain.word_valid !== twin_row_drain.word_valid ||
+        (row_drain.word_valid && row_drain.word_last !== twin_row_drain.word_last) ||
+        status.occurrence_valid !== twin_status.occurrence_valid ||
+        (status.occurrence_valid &&
+         (status.occurrence_destination !== twin_status.occurrence_destination ||
+          status.occurrence_bag_end !== twin_status.occurrence_bag_end)) ||
+        events.rows_flagged !== twin_events.rows_flagged) begin
       $fatal(1, "gated and ungated designs differ at cycle %0d", cycle);
     end
   endtask
@@ -471,15 +597,19 @@ module tb_reduce;
     rst_n = 1'b0;
     step.valid = 1'b0;
     open.valid = 1'b0;
+    close.valid = 1'b0;
     drain.bag_ready = 1'b0;
     drain.word_ready = 1'b0;
+    row_drain.row_ready = 1'b0;
+    row_drain.word_ready = 1'b0;
     for (int index = 0; index < cycles; index++) begin
       @(posedge clk);
       cycle++;
-      if (step.ready || open.ready) $fatal(1, "ready in reset");
+      if (step.ready || open.ready || close.ready) $fatal(1, "ready in reset");
 
       // valids are registered, so they fall after the first reset edge
-      if (index > 0 && (drain.bag_valid || drain.word_valid || busy)) begin
+      if (index > 0 && (drain.bag_valid || drain.word_valid || row_drain.row_valid ||
+                        row_drain.word_valid || status.occurrence_valid || busy)) begin
         $fatal(1, "drain valid or busy in reset");
       end
       #1;
@@ -542,6 +672,9 @@ module tb_reduce;
         $fatal(1, "no progress in phase %0d at cycle %0d", phase, cycle);
 
       for (int slot = 0; slot < 4; slot++) discarded[slot] += int'(sampled_discarded[slot]);
+      if (sampled_flagged != '0 || sampled_occurrence || sampled_row_fire) begin
+        $fatal(1, "scatter output in a gather phase at cycle %0d", cycle);
+      end
 
       if (reset_cycle != 0 && phase_cycle == reset_cycle) begin
         reset_design(RESET_CYCLES);
@@ -555,21 +688,21 @@ module tb_reduce;
         if (header_bags.size() == 0) $fatal(1, "word before its bag");
         check_word(sampled_word, sampled_twin_word, sampled_word_last);
       end
-      drain.bag_ready  = $urandom_range(99) < drain_percent && !(hold_drain && abort_edge < 0);
+      row_drain.row_ready = 1'($urandom);
+      row_drain.word_ready = 1'($urandom);
+      drain.bag_ready = $urandom_range(99) < drain_percent && !(hold_drain && abort_edge < 0);
       drain.word_ready = header_bags.size() != 0 && $urandom_range(99) < drain_percent;
 
       // claims
       if (open_fire) begin
         int bag;
         bag = next_claim;
-        if (bag_dim[bag] != 0) begin
-          if (sampled_base !== model_head) begin
-            $fatal(1, "bag %0d claimed base %0d, expected %0d", bag, sampled_base, model_head);
-          end
-          bag_base[bag] = int'(sampled_base);
-          model_head += acc_word_t'(words_of(bag_dim[bag]));
-          if (bag_rows[bag] != 0) open_bags.push_back(bag);
+        if (sampled_base !== model_head) begin
+          $fatal(1, "bag %0d claimed base %0d, expected %0d", bag, sampled_base, model_head);
         end
+        bag_base[bag] = int'(sampled_base);
+        model_head += acc_word_t'(words_of(bag_dim[bag]));
+        open_bags.push_back(bag);
         next_claim++;
       end
       if (!(open.valid && !open_fire)) drive_claim();
@@ -605,6 +738,274 @@ module tb_reduce;
     jobs.aborted = '0;
   endtask
 
+  // one step of a gradient load, open or join
+  task automatic drive_scatter_step(int item, int dim, int slot, int index, int steps,
+                                    logic discard);
+    int width;
+    int first_element;
+    int elements;
+    int first_lane;
+    int base;
+    lane_data_t lanes;
+    group_mask_t groups;
+    logic last;
+
+    width = item_width[item];
+    first_element = index * width;
+    elements = dim - first_element < width ? dim - first_element : width;
+    first_lane = first_element % LANES;
+    base = item_kind[item] == ITEM_GRADIENT ? int'(item_second[item]) :
+        item_destination[item] * scatter_words_now;
+    for (int lane = 0; lane < LANES; lane++) lanes[lane] = $urandom;
+    groups = '0;
+    for (int lane = first_lane; lane < first_lane + elements; lane++) begin
+      if (item_kind[item] != ITEM_JOIN) begin
+        lanes[lane] = item_values[item_first_value[item]+first_element+lane-first_lane];
+      end
+      groups[lane/GROUP_LANES] = 1'b1;
+    end
+    last = discard || index == steps - 1;
+    step.valid = 1'b1;
+    step.value = lanes;
+    step.groups = discard ? group_mask_t'($urandom) : groups;
+    step.word = acc_word_t'(base + first_element / LANES);
+    step.bag = acc_word_t'(base);
+    step.slot = slot_t'(slot);
+    step.weight = item_kind[item] == ITEM_GRADIENT ? $urandom : 32'(item_third[item]);
+    step.first_row = 1'($urandom);
+    step.row_end = last;
+    step.bag_end = last && item_bag_end[item] != 0;
+    step.discard = discard;
+    step.scatter = '{
+        kind: entry_kind_e'(item_kind[item]),
+        destination:
+        item_kind[item]
+        ==
+        ITEM_GRADIENT
+        ?
+        destination_t'($urandom)
+        :
+        destination_t
+        '(
+        item_destination[item]
+        ),
+        gradient: gradient_word_t'(item_kind[item] == ITEM_GRADIENT ? 0 : item_second[item])
+    };
+    step.error = item_error[item] != 0;
+  endtask
+
+  int scatter_words_now;
+
+  task automatic check_row_word(int item, int dim, int word, lane_data_t data, lane_data_t twin,
+                                logic last, bit values_known);
+    if (item_error[item] == 0 && values_known) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int element;
+        element = word * LANES + lane;
+        if (element < dim) begin
+          logic [31:0] want;
+          want = item_values[item_first_value[item]+element];
+          if (data[lane] !== want || twin[lane] !== want) begin
+            $fatal(1, "row of destination %0d element %0d: got %h, ungated %h, expected %h",
+                   item_destination[item], element, data[lane], twin[lane], want);
+          end
+        end
+      end
+    end
+    if (last != (word == words_of(dim) - 1)) $fatal(1, "row word %0d: word_last %b", word, last);
+  endtask
+
+  task automatic run_scatter_phase(int phase);
+    int slot;
+    int dim;
+    int first_item;
+    int last_item;
+    int item;
+    int step_index;
+    int steps;
+    int pending[DESTINATIONS];
+    int occurrence_destination[$];
+    int occurrence_bag_end[$];
+    int closes[$];
+    int headers[$];
+    int row_word;
+    int flags;
+    int item_gap_percent;
+    int row_percent;
+    int word_percent;
+    int abort_item;
+    int phase_cycle;
+    bit aborted;
+    bit close_known[$];
+    bit header_known[$];
+
+    slot = scatter_slot[phase];
+    dim = scatter_dim[phase];
+    scatter_words_now = scatter_words[phase];
+    first_item = scatter_first_item[phase];
+    last_item = first_item + scatter_items[phase] - 1;
+    item_gap_percent = scatter_gap_percent[phase];
+    row_percent = scatter_row_percent[phase];
+    word_percent = scatter_word_percent[phase];
+    abort_item = scatter_abort_item[phase] < 0 ? last_item + 1 :
+        first_item + scatter_abort_item[phase];
+    aborted = 1'b0;
+    phase_cycle = 0;
+    for (int destination = 0; destination < DESTINATIONS; destination++) pending[destination] = 0;
+    jobs.job[slot].pool = POOL_SUM;
+    jobs.job[slot].scatter = 1'b1;
+    jobs.job[slot].table_desc.dim = dim_t'(dim);
+    jobs.job[slot].table_desc.format = row_format_e'(scatter_format[phase]);
+    jobs.job[slot].range_rule = range_rule_e'(scatter_rule[phase]);
+    jobs.active = '1;
+    jobs.aborted = '0;
+    item = first_item;
+    step_index = 0;
+    row_word = 0;
+    flags = 0;
+    quiet_cycles = 0;
+    steps = 0;
+    idle_step();
+    close.valid = 1'b0;
+
+    forever begin
+      next_cycle();
+      phase_cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
+      if (scatter_reset_cycle[phase] != 0 && phase_cycle == scatter_reset_cycle[phase]) begin
+        reset_design(RESET_CYCLES);
+        jobs.job[slot].scatter = 1'b0;
+        jobs.aborted = '0;
+        $display("scatter phase %0d: reset at cycle %0d", phase, cycle);
+        return;
+      end
+      if (step_fire || sampled_close_fire || sampled_row_word_fire || sampled_occurrence) begin
+        quiet_cycles = 0;
+      end else begin
+        quiet_cycles++;
+      end
+      if (quiet_cycles > STALL_LIMIT) begin
+        $fatal(1, "no progress in scatter phase %0d at cycle %0d, item %0d", phase, cycle, item);
+      end
+
+      // occurrences end in issue order
+      if (sampled_occurrence) begin
+        if (occurrence_destination.size() == 0) $fatal(1, "occurrence pulse with none expected");
+        if (int'(sampled_occurrence_destination) != occurrence_destination[0] ||
+            int'(sampled_occurrence_bag_end) != occurrence_bag_end[0]) begin
+          $fatal(1, "occurrence of destination %0d bag_end %0d, expected %0d %0d",
+                 sampled_occurrence_destination, sampled_occurrence_bag_end,
+                 occurrence_destination[0], occurrence_bag_end[0]);
+        end
+        pending[occurrence_destination[0]]--;
+        void'(occurrence_destination.pop_front());
+        void'(occurrence_bag_end.pop_front());
+      end
+      for (int index = 0; index < JOB_SLOTS; index++) begin
+        if (index != slot && sampled_flagged[index] != '0) $fatal(1, "flag for slot %0d", index);
+        flags += int'(sampled_flagged[index]);
+      end
+      if (sampled_discarded != '0) $fatal(1, "bag discarded in a scatter phase");
+
+      // rows leave in close order
+      if (sampled_row_fire) begin
+        int expected_item;
+        if (closes.size() == 0) $fatal(1, "row drained without a close");
+        expected_item = closes.pop_front();
+        header_known.push_back(close_known.pop_front());
+        if (sampled_row.slot != slot_t'(slot) ||
+            sampled_row.closing != closing_t'(item_second[expected_item]) ||
+            sampled_row.address != address_t'(item_third[expected_item]) ||
+            sampled_row.words != 5'(scatter_words_now) ||
+            (header_known[$] && sampled_row.failed != (item_error[expected_item] != 0))) begin
+          $fatal(1, "row header %p for destination %0d", sampled_row,
+                 item_destination[expected_item]);
+        end
+        headers.push_back(expected_item);
+      end
+      if (sampled_row_word_fire) begin
+        if (headers.size() == 0) $fatal(1, "row word before its header");
+        check_row_word(headers[0], dim, row_word, sampled_row_word, sampled_twin_row_word,
+                       sampled_row_word_last, header_known[0]);
+        words_checked++;
+        if (sampled_row_word_last) begin
+          void'(headers.pop_front());
+          void'(header_known.pop_front());
+          row_word = 0;
+        end else begin
+          row_word++;
+        end
+      end
+      row_drain.row_ready  = $urandom_range(99) < row_percent;
+      row_drain.word_ready = headers.size() != 0 && $urandom_range(99) < word_percent;
+
+      // the stream moves on when its step or close is taken
+      if (step_fire) begin
+        steps_sent++;
+        if (step_index == steps - 1 || step.discard) begin
+          if (item_kind[item] != ITEM_GRADIENT) begin
+            occurrence_destination.push_back(item_destination[item]);
+            occurrence_bag_end.push_back(item_bag_end[item]);
+            pending[item_destination[item]]++;
+            rows_sent++;
+          end
+          item++;
+          step_index = 0;
+        end else begin
+          step_index++;
+        end
+      end
+      if (sampled_close_fire) begin
+        closes.push_back(item);
+        close_known.push_back(!aborted);
+        item++;
+      end
+
+      if (!(step.valid && !step_fire)) idle_step();
+      if (!(close.valid && !sampled_close_fire)) close.valid = 1'b0;
+
+      // the abort lands between two items, and the rest of the stream is discarded
+      if (!aborted && item >= abort_item && item <= last_item && step_index == 0 && !step.valid &&
+          !close.valid) begin
+        jobs.aborted[slot] = 1'b1;
+        aborted = 1'b1;
+      end
+      if (item <= last_item && !step.valid && !close.valid) begin
+        if (item_kind[item] == ITEM_CLOSE) begin
+          // a destination closes once its occurrences are done
+          if (pending[item_destination[item]] == 0 && $urandom_range(99) >= item_gap_percent) begin
+            close.valid = 1'b1;
+            close.request = '{
+                slot: slot_t'(slot),
+                destination: destination_t'(item_destination[item]),
+                closing: closing_t'(item_second[item]),
+                base: acc_word_t'(item_destination[item] * scatter_words_now),
+                words: 5'(scatter_words_now),
+                address: address_t'(item_third[item])
+            };
+          end
+        end else if ($urandom_range(99) >= item_gap_percent) begin
+          steps = (dim + item_width[item] - 1) / item_width[item];
+          drive_scatter_step(item, dim, slot, step_index, steps, aborted);
+        end
+      end
+
+      if (item > last_item && occurrence_destination.size() == 0 && closes.size() == 0 &&
+          headers.size() == 0 && !sampled_busy) begin
+        break;
+      end
+    end
+
+    $display("scatter phase %0d: %0d items, %0d flags, %0s, cycle %0d", phase,
+             scatter_items[phase], flags, aborted ? "aborted" : "complete", cycle);
+    if (!aborted && flags != scatter_flags[phase]) begin
+      $fatal(1, "scatter phase %0d flagged %0d occurrences, expected %0d", phase, flags,
+             scatter_flags[phase]);
+    end
+    jobs.job[slot].scatter = 1'b0;
+    jobs.aborted = '0;
+  endtask
+
   initial begin
     int seed;
 
@@ -620,10 +1021,16 @@ module tb_reduce;
     model_head = '0;
     jobs.active = '0;
     jobs.aborted = '0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) jobs.job[slot] = '0;
+    close.valid = 1'b0;
+    close.request = '0;
+    row_drain.row_ready = 1'b0;
+    row_drain.word_ready = 1'b0;
     idle_step();
     reset_design(RESET_CYCLES);
 
     for (int phase = 0; phase < phase_count; phase++) run_phase(phase);
+    for (int phase = 0; phase < scatter_count; phase++) run_scatter_phase(phase);
 
     $display("%0d phases, %0d rows, %0d steps, %0d words checked in %0d cycles", phase_count,
              rows_sent, steps_sent, words_checked, cycle);

@@ -15,6 +15,7 @@ LANES = 64
 BEAT_BYTES = 64
 CANONICAL_NAN = 0x7FC00000
 FP32, FP16, BF16, INT8, INT4 = range(5)
+ENTRY_GATHER, ENTRY_GRADIENT, ENTRY_OPEN, ENTRY_JOIN = range(4)
 DIMS = [8, 9, 12, 15, 16, 17, 24, 31, 32, 33, 47, 63, 64, 65, 96, 100, 127, 128, 129, 200,
         255, 256, 257, 384, 511, 512, 513, 640, 777, 1000, 1023, 1024]
 FP32_SPECIALS = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001,
@@ -246,6 +247,7 @@ def main():
     os.makedirs(out_dir, exist_ok=True)
     rng = random.Random(SEED)
     rows = Rows(rng)
+    tags = random.Random(SEED + 1)
     lines = []
     beat_count = step_count = 0
     offset_turn = 0
@@ -276,6 +278,17 @@ def main():
                 row["discard"] = row["zero"] = 1
             elif kind < 0.29:
                 row["discard"] = row["error"] = 1
+            # scatter tags ride on the rows unchanged, joins only on rows without beats
+            tag = tags.random()
+            scatter = [ENTRY_GATHER, tags.randrange(64), tags.randrange(64)]
+            if fmt in (FP32, FP16, BF16) and not row["marker"]:
+                if row["zero"] and tag < 0.6:
+                    scatter[0] = ENTRY_JOIN
+                elif not row["zero"] and tag < 0.2:
+                    scatter[0] = ENTRY_GRADIENT
+                elif not row["zero"] and tag < 0.4:
+                    scatter[0] = ENTRY_OPEN
+            scatter_fields = " ".join(str(field) for field in scatter)
             data, values = rows.row(dim, fmt)
             size = row_bytes(dim, fmt)
             beats = (row["offset"] + size + BEAT_BYTES - 1) // BEAT_BYTES
@@ -303,11 +316,11 @@ def main():
                     per_beat[0 if row["zero"] else end // BEAT_BYTES] += 1
             for b in range(beats):
                 word = int.from_bytes(buffer[b * BEAT_BYTES:(b + 1) * BEAT_BYTES], "little")
-                lines.append("B {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {}".format(
+                lines.append("B {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {}".format(
                     int(b == 0), int(b == beats - 1), slot, row["bag"], row["first_row"],
                     row["last_row"], row["offset"], size, fmt, hex_bits(row["weight"], 32),
                     row["zero"], row["marker"], row["discard"], row["error"], per_beat[b],
-                    hex_bits(tail, 64), hex_bits(word, 512)))
+                    hex_bits(tail, 64), hex_bits(word, 512), scatter_fields))
                 beat_count += 1
             if row["marker"] or row["discard"]:
                 steps = [dict(word=row["bag"], groups=0, mask=0, values=0, row_end=1,
@@ -315,11 +328,11 @@ def main():
             else:
                 steps = steps_of_row(dim, fmt, row, values, row["zero"] or row["error"])
             for step in steps:
-                lines.append("S {} {} {} {} {} {} {} {} {} {} {}".format(
+                lines.append("S {} {} {} {} {} {} {} {} {} {} {} {} {}".format(
                     step["word"], hex_bits(step["groups"], 8), slot, row["bag"],
                     hex_bits(row["weight"], 32), row["first_row"], step["row_end"],
                     step["bag_end"], step["discard"], hex_bits(step["mask"], 64),
-                    hex_bits(step["values"], 2048)))
+                    hex_bits(step["values"], 2048), scatter_fields, row["error"]))
                 step_count += 1
         lines.append("G")
     with open(os.path.join(out_dir, "unpack.txt"), "w") as handle:

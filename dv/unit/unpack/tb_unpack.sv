@@ -75,6 +75,8 @@ module tb_unpack;
     logic discard;
     logic [LANES-1:0] mask;
     lane_data_t values;
+    scatter_tag_t scatter;
+    logic error;
   } step_t;
 
   beat_t beats[$];
@@ -104,12 +106,13 @@ module tb_unpack;
           beat_t item;
           int first, last, slot, bag, first_row, last_row, offset, bytes, format;
           int zero, marker, discard, error, cycles;
+          int kind, destination, gradient;
           logic [31:0] weight;
           logic [63:0] tail;
           logic [ROW_DATA_WIDTH-1:0] data;
           void'($sscanf(
               line,
-              "B %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %h %h",
+              "B %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %h %h %d %d %d",
               first,
               last,
               slot,
@@ -126,7 +129,10 @@ module tb_unpack;
               error,
               cycles,
               tail,
-              data
+              data,
+              kind,
+              destination,
+              gradient
           ));
           item.segment = segment;
           item.cycles = cycles > 1 ? cycles : 1;
@@ -146,18 +152,24 @@ module tb_unpack;
           item.info.discard = 1'(discard);
           item.info.error = 1'(error);
           item.info.tail = tail;
+          item.info.scatter = '{
+              kind: entry_kind_e'(kind),
+              destination: destination_t'(destination),
+              gradient: gradient_word_t'(gradient)
+          };
           beats.push_back(item);
         end
         "S": begin
           step_t item;
           int word, slot, bag, first_row, row_end, bag_end, discard;
+          int kind, destination, gradient, error;
           logic [7:0] groups;
           logic [31:0] weight;
           logic [LANES-1:0] mask;
           lane_data_t values;
           void'($sscanf(
               line,
-              "S %d %h %d %d %h %d %d %d %d %h %h",
+              "S %d %h %d %d %h %d %d %d %d %h %h %d %d %d %d",
               word,
               groups,
               slot,
@@ -168,7 +180,11 @@ module tb_unpack;
               bag_end,
               discard,
               mask,
-              values
+              values,
+              kind,
+              destination,
+              gradient,
+              error
           ));
           item.segment = segment;
           item.word = acc_word_t'(word);
@@ -182,6 +198,12 @@ module tb_unpack;
           item.discard = 1'(discard);
           item.mask = mask;
           item.values = values;
+          item.scatter = '{
+              kind: entry_kind_e'(kind),
+              destination: destination_t'(destination),
+              gradient: gradient_word_t'(gradient)
+          };
+          item.error = 1'(error);
           steps.push_back(item);
         end
         "G": segment++;
@@ -257,6 +279,7 @@ module tb_unpack;
         step.weight != expected.weight || step.first_row != expected.first_row ||
         step.row_end != expected.row_end || step.bag_end != expected.bag_end ||
         step.discard != expected.discard || step.groups != expected.groups ||
+        step.scatter != expected.scatter || step.error != expected.error ||
         (!expected.discard && step.word != expected.word)) begin
       $fatal(
           1,
