@@ -8,6 +8,7 @@ module mk_port_chk
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] row_addr_counts,
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] rob_counts,
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] reduce_counts,
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] writer_counts,
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port_counts
 );
 
@@ -25,7 +26,7 @@ module mk_port_chk
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
         logic [SUM_WIDTH-1:0] sum;
         sum = SUM_WIDTH'(row_addr_counts[field][slot]) + SUM_WIDTH'(rob_counts[field][slot]) +
-            SUM_WIDTH'(reduce_counts[field][slot]);
+            SUM_WIDTH'(reduce_counts[field][slot]) + SUM_WIDTH'(writer_counts[field][slot]);
         if (sum > COUNT_MAX) overflow = 1'b1;
         if (sum != SUM_WIDTH'(port_counts[field][slot])) mismatch = 1'b1;
       end
@@ -62,6 +63,12 @@ bind mk_port mk_port_chk #(
       reduce_events.bags_written,
       reduce_events.bags_discarded,
       reduce_events.bags_sent
+    }),
+    .writer_counts({
+      writer_events.rows_flagged,
+      writer_events.bags_written,
+      writer_events.bags_discarded,
+      writer_events.bags_sent
     }),
     .port_counts({
       events.rows_flagged, events.bags_written, events.bags_discarded, events.bags_sent

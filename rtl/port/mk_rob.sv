@@ -573,10 +573,14 @@ module mk_rob #(
   end
 
   // row errors
+  // A failed scatter read is logged and can end the job, but its occurrences are flagged one by
+  // one in the reduction datapath, so the entry itself is not counted.
   logic report;
+  logic report_gather;
   range_rule_e report_rule;
 
   assign report = stage_valid && stage_first && row_error && !row_discard;
+  assign report_gather = info_read_data.scatter.kind == ENTRY_GATHER;
   assign report_rule = jobs.job[row_slot].range_rule;
 
   always_ff @(posedge clk) begin
@@ -587,7 +591,7 @@ module mk_rob #(
     end else begin
       events.rows_flagged <= '0;
       events.read_error   <= '0;
-      if (report && report_rule == RANGE_ZERO) events.rows_flagged[row_slot] <= 1;
+      if (report && report_gather && report_rule == RANGE_ZERO) events.rows_flagged[row_slot] <= 1;
       if (report && report_rule == RANGE_ABORT) events.read_error[row_slot] <= 1'b1;
       log.valid <= report;
     end
@@ -612,6 +616,7 @@ module mk_rob #(
   assign events.stream_done = '0;
   assign events.offset_error = '0;
   assign events.array_error = '0;
+  assign events.port_done = '0;
 
   // counters
   always_ff @(posedge clk) begin
@@ -627,6 +632,8 @@ module mk_rob #(
       counters.coalesced <= accept && follower;
     end
   end
+
+  assign counters.row_written = 1'b0;
 
   assign busy = alloc_pointer != free_pointer || tracker_busy || lookup_busy;
 

@@ -367,13 +367,23 @@ module mk_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && row_request.marker |-> row_request.last_row);
 
+  // scatter entries
+  scatter_read_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_request.scatter.kind != ENTRY_GATHER |->
+      !row_request.leader_valid && !row_request.cacheable);
+
+  join_without_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_request.scatter.kind == ENTRY_JOIN |-> row_request.zero);
+
   // handshakes, with the window free to withdraw a match while the row waits
   row_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && !row_ready |=> row_valid && $stable(
       {row_request.slot, row_request.bag, row_request.first_row, row_request.last_row,
        row_request.address, row_request.bytes, row_request.format, row_request.weight,
-       row_request.zero, row_request.marker, row_request.cacheable}
+       row_request.zero, row_request.marker, row_request.cacheable, row_request.scatter}
   ));
 
   beat_held :

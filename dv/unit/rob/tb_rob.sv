@@ -48,6 +48,7 @@ module tb_rob #(
   typedef struct packed {
     slot_t slot;
     address_t address;
+    logic scatter;
   } report_t;
 
   typedef struct packed {
@@ -157,6 +158,7 @@ module tb_rob #(
   int unsigned abort_period;
   int unsigned follow_percent;
   int unsigned stale_percent;
+  int unsigned scatter_percent;
   int unsigned hit_percent;
   int unsigned reserve_percent;
   int unsigned lookup_ready_percent;
@@ -185,6 +187,9 @@ module tb_rob #(
   int unsigned read_beats;
   int unsigned read_beat_pulses;
   int unsigned flagged_count[JOB_SLOTS];
+  int unsigned scatter_logs;
+  int unsigned scatter_rows;
+  int unsigned scatter_errors;
   int unsigned read_error_count[JOB_SLOTS];
   int unsigned entries_in_flight;
   int unsigned beats_in_flight;
@@ -244,6 +249,7 @@ module tb_rob #(
     int unsigned tail;
     address_t base;
     logic [5:0] offset;
+    bit scatter;
 
     request = '0;
     request.slot = slot_t'(random_below(JOB_SLOTS));
@@ -350,6 +356,20 @@ module tb_rob #(
         request.leader = leader;
       end
     end
+
+    // scatter entries are plain reads or joins, marked by address bit 46 so that their log
+    // entries can be told apart
+    scatter = random_below(100) < scatter_percent;
+    if ((kind == PHASE_MIX || kind == PHASE_HOT) && scatter && !request.marker &&
+        !(request.format inside {FORMAT_INT8, FORMAT_INT4})) begin
+      request.scatter.kind = entry_kind_e'(1 + random_below(3));
+      request.scatter.destination = destination_t'(random_below(DESTINATIONS));
+      request.scatter.gradient = gradient_word_t'(random_below(GRADIENT_WORDS));
+      request.cacheable = 1'b0;
+      request.leader_valid = 1'b0;
+      request.address[46] = 1'b1;
+      if (request.scatter.kind == ENTRY_JOIN) request.zero = 1'b1;
+    end
     return request;
   endfunction
 
@@ -396,7 +416,8 @@ module tb_rob #(
         entry_request[entry] = taken;
         entry_hits[entry] = 0;
         entry_beats[entry] = beats;
-        key_valid[entry] = !row.follower && beats != 0;
+        key_valid[entry] = !row.follower && beats != 0 && taken.scatter.kind == ENTRY_GATHER;
+        if (taken.scatter.kind != ENTRY_GATHER) scatter_rows++;
         if (row.follower) begin
           followers++;
           follower_count[leader]++;
@@ -632,7 +653,8 @@ module tb_rob #(
         info.first_row != request.first_row || info.last_row != request.last_row ||
         info.offset != request.address[5:0] || info.bytes != request.bytes ||
         info.format != request.format || info.weight != request.weight ||
-        info.zero != request.zero || info.marker != request.marker) begin
+        info.zero != request.zero || info.marker != request.marker ||
+        info.scatter != request.scatter) begin
       $fatal(1, "row %0d (entry %0d at %h): fields %p, expected %p", released_rows,
              row_expected.entry, request.address, info, request);
     end
@@ -701,7 +723,9 @@ module tb_rob #(
           end
           if (current_checked && expected_error) error_rows++;
           if (beat.info.error && !beat.info.discard) begin
-            reports.push_back('{slot: current.request.slot, address: current.request.address});
+            reports.push_back('{slot: current.request.slot, address: current.request.address,
+                              scatter: current.request.scatter.kind != ENTRY_GATHER});
+            if (current.request.scatter.kind != ENTRY_GATHER) scatter_errors++;
           end
           if (current_checked && !expected_error &&
               current.request.format inside {FORMAT_INT8, FORMAT_INT4}) begin
@@ -750,14 +774,18 @@ module tb_rob #(
   // events, log and counters, once the first reset has cleared the random start state
   always @(posedge clk) begin
     if (started) begin
-      if (log.valid) logs.push_back(log.entry);
+      if (log.valid) begin
+        logs.push_back(log.entry);
+        if (log.entry.detail[46] && rule_of(log.entry.seq) == RANGE_ZERO) scatter_logs++;
+      end
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
         flagged_count[slot] += int'(events.rows_flagged[slot]);
         read_error_count[slot] += int'(events.read_error[slot]);
       end
       if (events.bags_sent != '0 || events.bags_discarded != '0 || events.bags_written != '0 ||
           events.index_error != '0 || events.write_error != '0 || events.stream_done != '0 ||
-          events.offset_error != '0 || events.array_error != '0) begin
+          events.offset_error != '0 || events.array_error != '0 || events.port_done != '0 ||
+          counters.row_written) begin
         $fatal(1, "event field driven that belongs to another unit");
       end
       if (counters.stall) stall_pulses++;
@@ -766,6 +794,14 @@ module tb_rob #(
       if (counters.coalesced) follower_pulses++;
     end
   end
+
+  function automatic range_rule_e rule_of(seq_t seq);
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (jobs.job[slot].seq == seq) return jobs.job[slot].range_rule;
+    end
+    $fatal(1, "log entry with unknown sequence number %h", seq);
+    return RANGE_ZERO;
+  endfunction
 
   // check reports against the log, allowing extra log entries for rows lost in a reset
   task automatic check_reports(bit at_reset);
@@ -787,8 +823,8 @@ module tb_rob #(
         $fatal(1, "log entry %0d is %p, expected row at %h of slot %0d", i, entry,
                reports[i].address, reports[i].slot);
       end
-      if (jobs.job[reports[i].slot].range_rule == RANGE_ZERO) expected_flagged++;
-      else expected_failed++;
+      if (jobs.job[reports[i].slot].range_rule == RANGE_ABORT) expected_failed++;
+      else if (!reports[i].scatter) expected_flagged++;
     end
     flagged = 0;
     failed  = 0;
@@ -796,14 +832,21 @@ module tb_rob #(
       flagged += flagged_count[slot];
       failed += read_error_count[slot];
     end
-    if (flagged + failed != logs.size() || flagged < expected_flagged || failed < expected_failed) begin
+    // a scatter row under the zero rule is logged but not flagged
+    if (flagged + failed + scatter_logs != logs.size() || flagged < expected_flagged ||
+        failed < expected_failed) begin
       $fatal(1, "%0d flagged and %0d failed rows reported, expected %0d and %0d", flagged, failed,
              expected_flagged, expected_failed);
     end
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       int unsigned count;
       count = 0;
-      foreach (reports[i]) if (reports[i].slot == slot_t'(slot)) count++;
+      foreach (reports[i]) begin
+        if (reports[i].slot == slot_t'(slot) &&
+            !(reports[i].scatter && jobs.job[slot].range_rule == RANGE_ZERO)) begin
+          count++;
+        end
+      end
       if (!at_reset && count != flagged_count[slot] + read_error_count[slot]) begin
         $fatal(1, "slot %0d: %0d rows reported, expected %0d", slot,
                flagged_count[slot] + read_error_count[slot], count);
@@ -891,6 +934,7 @@ module tb_rob #(
     expected.delete();
     reports.delete();
     logs.delete();
+    scatter_logs = 0;
     foreach (entry_in_use[e]) entry_in_use[e] = 1'b0;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       flagged_count[slot] = 0;
@@ -993,6 +1037,8 @@ module tb_rob #(
     started = 1'b0;
     phase = PHASE_IDLE;
     abort_period = 0;
+    scatter_percent = 15;
+    scatter_logs = 0;
     cycle = 0;
     last_progress = 0;
     set_cache(1'b0, 0, 0, 100, 100, 0, 0);
@@ -1103,17 +1149,18 @@ module tb_rob #(
       $fatal(1, "%0d stall pulses for %0d stalled cycles", stall_pulses, stall_cycles);
     end
     if (followers == 0 || stale_offers == 0 || hit_rows == 0 || reservations == 0 ||
-        error_fills == 0 || orphan_followers == 0) begin
+        error_fills == 0 || orphan_followers == 0 || scatter_errors == 0) begin
       $fatal(
           1,
-          "cases not reached: %0d followers, %0d stale matches, %0d hit rows, %0d fills, %0d with errors, %0d followers of discarded leaders",
-          followers, stale_offers, hit_rows, fills, error_fills, orphan_followers);
+          "cases not reached: %0d followers, %0d stale matches, %0d hit rows, %0d fills, %0d with errors, %0d followers of discarded leaders, %0d failed scatter rows",
+          followers, stale_offers, hit_rows, fills, error_fills, orphan_followers, scatter_errors);
     end
     $display("%0d lookups, %0d hit and %0d missed beats, %0d rows served by the cache",
              lookups_sent, hit_beats, miss_beats, hit_rows);
     $display("%0d reservations, %0d fills, %0d with errors, %0d followers, %0d stale matches",
              reservations, fills, error_fills, followers, stale_offers);
     $display("%0d followers of discarded leaders", orphan_followers);
+    $display("%0d scatter rows, %0d of them failed", scatter_rows, scatter_errors);
     $display("%0d rows accepted, %0d released, %0d failed, %0d discarded, %0d quantized, %0d split",
              accepted_rows, released_rows, error_rows, discarded_rows, quantized_rows, split_rows);
     $display("%0d tails across two beats, %0d across a 4 KB boundary", straddled_tails, page_tails);
