@@ -532,10 +532,6 @@ The rows of the third draw and the check that kills each:
      - ``regs``
      - Submit ring twice its size
      - Testbench check of ``pslverr`` on a ring register write
-   * - M60
-     - ``reduce``
-     - Empty bag queued on any claim
-     - Testbench check of each drained bag header
 
 M30 changes the reset value of the read pointer of the two-entry input buffer
 in ``mk_unpack`` from 0 to 1. The entries are not reset, so the change only
@@ -557,6 +553,10 @@ test could see the mutant, and the row was waived. When empty bags were given
 their own path to the writer, the valid of that path joined the same wake
 term, so the drawn line no longer exists and the row left the table, as the
 drawing rules allow for a line that is gone.
+
+M60 queued an empty bag in the reduction datapath on any accumulator claim. Empty
+bags no longer reach the ports, so the empty-bag queue and its line were
+removed, and the row left the table for the same reason.
 
 M13 and M46 set ``qdeny`` and ``qacceptn`` in the ``default`` branch of the
 Q-Channel state machine. The state register holds three states in two bits, is

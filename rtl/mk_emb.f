@@ -45,6 +45,7 @@ rtl/cache/mk_row_cache.sv
 rtl/port/mk_port.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_bags.sv
+rtl/port/mk_reduce_rows.sv
 rtl/port/mk_reduce_group.sv
 rtl/port/mk_rob_lookup.sv
 rtl/port/mk_rob.sv
@@ -53,20 +54,28 @@ rtl/port/mk_row_addr.sv
 rtl/port/mk_row_addr_header_queue.sv
 rtl/port/mk_row_addr_pipeline.sv
 rtl/port/mk_row_addr_window.sv
+rtl/port/mk_update_table_age.sv
+rtl/port/mk_update_table.sv
 rtl/port/mk_unpack.sv
+rtl/port/mk_row_writer_pack.sv
+rtl/port/mk_row_writer_response.sv
+rtl/port/mk_row_writer.sv
 rtl/ctrl/mk_ctl_axi.sv
 rtl/ctrl/mk_index_streamer.sv
 rtl/ctrl/mk_index_streamer_fetch.sv
 rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv
+rtl/ctrl/mk_index_streamer_scatter.sv
 rtl/ctrl/mk_job_engine.sv
 rtl/ctrl/mk_job_engine_check.sv
 rtl/ctrl/mk_job_engine_slot.sv
+rtl/ctrl/mk_job_engine_completion.sv
 rtl/ctrl/mk_out_writer.sv
 rtl/ctrl/mk_out_writer_axi.sv
 rtl/ctrl/mk_power_ctrl.sv
 rtl/ctrl/mk_regs.sv
 rtl/ctrl/mk_regs_counter.sv
 rtl/ctrl/mk_regs_log.sv
+rtl/ctrl/mk_regs_table.sv
 rtl/top/mk_emb.sv

@@ -23,6 +23,8 @@ UNITS = [
     ("reorder buffer", ["rtl/port/mk_rob*.sv"]),
     ("unpack", ["rtl/port/mk_unpack.sv"]),
     ("reduction datapath", ["rtl/port/mk_reduce*.sv"]),
+    ("update table", ["rtl/port/mk_update_table*.sv"]),
+    ("row writer", ["rtl/port/mk_row_writer*.sv"]),
     ("output writer", ["rtl/ctrl/mk_out_writer*.sv"]),
     ("power controller", ["rtl/ctrl/mk_power_ctrl.sv"]),
     ("floating point", ["rtl/fp/*.sv"]),
