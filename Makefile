@@ -85,7 +85,7 @@ mutants:
 
 model:
 	@mkdir -p $(BUILD)/model
-	@$(STEP_START); set -e; for name in read_protocol pipeline; do \
+	@$(STEP_START); set -e; for name in read_protocol pipeline update_protocol update_pipeline; do \
 	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c model/$$name.m; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || { tail -30 $(BUILD)/model/$$name.log; exit 1; }; \
@@ -93,8 +93,9 @@ model:
 	  grep -E "states|No error" $(BUILD)/model/$$name.log | tail -3; \
 	done; $(STEP_END)
 
-# the reorder-buffer proof, one sby task per invariant group and the covers; make test runs the
-# same tasks as entries named formal_<task>, so that make ci runs each once
+# the reorder-buffer proof, one sby task per invariant group, the covers and a bounded run of the
+# undecided groups. make test runs the same tasks as entries named formal_<task>, so that make ci
+# runs each once.
 formal:
 	+@$(STEP_START); python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests formal || exit 1; \
 	  $(STEP_END)

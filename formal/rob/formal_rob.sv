@@ -6,7 +6,6 @@ module formal_rob (
     input logic arready,
     input logic rvalid,
     input mk_pkg::axi_id_t rid,
-    input logic [mk_pkg::ROW_DATA_WIDTH-1:0] rdata,
     input logic [1:0] rresp,
     input logic rlast,
     input logic beat_ready,
@@ -17,8 +16,8 @@ module formal_rob (
     input logic result_hit,
     input logic result_reserved,
     input mk_pkg::cache_way_t result_way,
-    input logic [mk_pkg::ROW_DATA_WIDTH-1:0] result_data,
-    input logic fill_ready
+    input logic fill_ready,
+    input logic [3:0] chosen_slot
 );
 
   import mk_pkg::*;
@@ -40,11 +39,22 @@ module formal_rob (
   logic busy;
 
   assign row.valid = row_valid;
-  assign row.request = row_request;
+
+  // Address bits above the 4 KB page and the weight are tied off, because no property reads them
+  // and the proof only needs the page offset to split bursts.
+  always_comb begin
+    row.request = row_request;
+    row.request.address[ADDR_WIDTH-1:12] = '0;
+    row.request.weight = '0;
+  end
+
+  // Row and cache data are tied to zero, because no property reads them and they held most of
+  // the state bits of the model.
+  assign axi.rdata = '0;
+
   assign axi.arready = arready;
   assign axi.rvalid = rvalid;
   assign axi.rid = rid;
-  assign axi.rdata = rdata;
   assign axi.rresp = rresp;
   assign axi.rlast = rlast;
   assign beat.ready = beat_ready;
@@ -88,7 +98,7 @@ module formal_rob (
   assign cache.result_hit = result_hit;
   assign cache.result_reserved = result_reserved;
   assign cache.result_way = result_way;
-  assign cache.result_data = result_data;
+  assign cache.result_data = '0;
   assign cache.fill_ready = fill_ready;
 
   mk_rob #(
@@ -142,6 +152,10 @@ module formal_rob (
       assume (row.valid && offered_request == held_request);
     assume (row.request.zero || row.request.marker ||
         (row.request.bytes != '0 && 32'(row.request.address[5:0]) + 32'(row.request.bytes) <= 64 * BEAT_SLOTS));
+
+    // scatter entries are read directly, and a join carries no beats
+    assume (row.request.scatter.kind == ENTRY_GATHER || !row.request.leader_valid && !row.request.cacheable);
+    assume (row.request.scatter.kind != ENTRY_JOIN || row.request.zero);
   end
 
   // legal read responses: an issued burst per id, returned in order, rlast on its last beat
@@ -182,6 +196,16 @@ module formal_rob (
       assume (burst_count[axi.rid[0]] != '0);
       assume (axi.rlast == (beats_received[axi.rid[0]] == burst_length[axi.rid[0]][burst_read[axi.rid[0]]]));
     end
+  end
+
+  // One beat slot chosen freely and held for the whole trace. A per-slot invariant proved for this
+  // slot holds for every slot, and its proof step then sees one slot instead of sixteen.
+  logic [3:0] chosen_slot_before;
+
+  always_ff @(posedge clk) chosen_slot_before <= chosen_slot;
+
+  always_comb begin
+    if (!initial_cycle) assume (chosen_slot == chosen_slot_before);
   end
 
   // strengthening invariants, so that the tag properties are inductive
@@ -452,136 +476,188 @@ module formal_rob (
     if (u_rob.u_lookup.u_mk_rob_lookup_chk.pending_count != count) unanswered_bad = 1'b1;
   end
 
-  // reads held by the tracker
-  logic [3:0] queue_valid;
+  // reads held by the tracker, by queue and table entry
+  logic runs_bad;
+  logic bursts_bad;
   logic tracker_bad;
-  logic [IDS*READS_PER_ID-1:0] burst_valid;
 
   always_comb begin
-    tracker_bad = 1'b0;
-    for (int position = 0; position < 4; position++) begin
-      logic [1:0] index;
+    runs_bad = 1'b0;
+    for (int index = 0; index < 4; index++) begin
+      logic [1:0] position;
       entry_t entry;
       beat_slot_t offset;
       logic [6:0] room;
       logic split;
-      index = u_rob.u_tracker.queue_read + 2'(position);
+      position = 2'(index) - u_rob.u_tracker.queue_read;
       entry = u_rob.u_tracker.queue[index].entry;
       offset = u_rob.u_tracker.queue[index].slot - region_base[entry];
       room = 7'd64 - 7'(u_rob.u_tracker.queue[index].beat_address[5:0]);
       split = u_rob.u_tracker.queue[index].beats > room;
-      queue_valid[position] = 3'(position) < u_rob.u_tracker.queue_count;
-      if (queue_valid[position] &&
+      if (3'(position) < u_rob.u_tracker.queue_count &&
           (!live[entry] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) || u_rob.is_follower[entry] ||
            u_rob.u_tracker.queue[index].beats == '0 ||
            7'(offset) + u_rob.u_tracker.queue[index].beats > u_rob.entry_beats[entry] ||
-           (position == 0 && u_rob.u_tracker.part && !split))) begin
-        tracker_bad = 1'b1;
+           (position == '0 && u_rob.u_tracker.part && !split))) begin
+        runs_bad = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    bursts_bad = 1'b0;
     for (int id = 0; id < IDS; id++) begin
-      for (int position = 0; position < READS_PER_ID; position++) begin
-        logic index;
+      for (int index = 0; index < READS_PER_ID; index++) begin
+        logic position;
         entry_t entry;
         beat_slot_t offset;
         logic [6:0] length;
         logic [6:0] received;
-        index = u_rob.u_tracker.fifo_read[id] + 1'(position);
-        entry = u_rob.u_tracker.burst_table[{1'(id), index}].entry;
-        offset = u_rob.u_tracker.burst_table[{1'(id), index}].slot - region_base[entry];
-        length = 7'(u_rob.u_tracker.burst_table[{1'(id), index}].last) + 7'd1;
-        received = position == 0 ? 7'(u_rob.u_tracker.received[id]) : '0;
-        burst_valid[id*READS_PER_ID+position] = 2'(position) < u_rob.u_tracker.outstanding[id];
-        if (burst_valid[id*READS_PER_ID+position] &&
+        position = 1'(index) - u_rob.u_tracker.fifo_read[id];
+        entry = u_rob.u_tracker.burst_table[id*READS_PER_ID+index].entry;
+        offset = u_rob.u_tracker.burst_table[id*READS_PER_ID+index].slot - region_base[entry];
+        length = 7'(u_rob.u_tracker.burst_table[id*READS_PER_ID+index].last) + 7'd1;
+        received = position == 1'b0 ? 7'(u_rob.u_tracker.received[id]) : '0;
+        if (2'(position) < u_rob.u_tracker.outstanding[id] &&
             (!live[entry] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED) || u_rob.is_follower[entry] ||
              received >= length || 7'(offset) + length > u_rob.entry_beats[entry])) begin
-          tracker_bad = 1'b1;
+          bursts_bad = 1'b1;
         end
       end
     end
   end
 
+  assign tracker_bad = runs_bad || bursts_bad;
+
   // every unwritten owned beat slot is pending in exactly one place
-  logic [5:0] lookup_pending[BEAT_SLOTS];
-  logic [5:0] read_pending[BEAT_SLOTS];
+  localparam int unsigned LOOKUP_HOLDERS = 16 + PLACES;
+  localparam int unsigned READ_HOLDERS = 1 + 4 + IDS * READS_PER_ID;
+
+  function automatic logic [LOOKUP_HOLDERS-1:0] lookup_holders(beat_slot_t s);
+    logic [LOOKUP_HOLDERS-1:0] holders;
+    holders = '0;
+
+    // rows not yet fully looked up
+    for (int p = 0; p < 16; p++) begin
+      beats_t first;
+      beat_slot_t offset;
+      first = 5'(p) == {1'b0, row_issue[3:0]} ? u_rob.u_lookup.issue_index : '0;
+      offset = s - (u_rob.u_lookup.rows[p].slot + 4'(first));
+      holders[p] = row_unissued[p] && 7'(offset) < u_rob.u_lookup.rows[p].beats - first;
+    end
+    for (int place = 0; place < PLACES; place++) begin
+      holders[16+place] = places[place].valid && places[place].slot == s;
+    end
+    return holders;
+  endfunction
+
+  function automatic logic [READ_HOLDERS-1:0] read_holders(beat_slot_t s);
+    logic [READ_HOLDERS-1:0] holders;
+    holders = '0;
+
+    // missed beats of the open run
+    begin
+      beat_slot_t offset;
+      offset = s - (u_rob.u_lookup.rows[row_result[3:0]].slot + 4'(u_rob.u_lookup.run_start));
+      holders[0] = u_rob.u_lookup.run_open && 7'(offset) < popped - u_rob.u_lookup.run_start;
+    end
+
+    // runs waiting for their bursts, by queue entry
+    for (int index = 0; index < 4; index++) begin
+      logic [1:0] position;
+      logic [6:0] room;
+      logic split;
+      beats_t first;
+      beat_slot_t offset;
+      position = 2'(index) - u_rob.u_tracker.queue_read;
+      room = 7'd64 - 7'(u_rob.u_tracker.queue[index].beat_address[5:0]);
+      split = u_rob.u_tracker.queue[index].beats > room;
+      first = position == '0 && u_rob.u_tracker.part ? (split ? room : u_rob.u_tracker.queue[index].beats) : '0;
+      offset = s - (u_rob.u_tracker.queue[index].slot + 4'(first));
+      holders[1+index] = 3'(position) < u_rob.u_tracker.queue_count &&
+          7'(offset) < u_rob.u_tracker.queue[index].beats - first;
+    end
+
+    // bursts in the id fifos, by table entry, the oldest of each id partly received
+    for (int id = 0; id < IDS; id++) begin
+      for (int index = 0; index < READS_PER_ID; index++) begin
+        logic position;
+        logic [6:0] length;
+        logic [6:0] received;
+        beat_slot_t offset;
+        position = 1'(index) - u_rob.u_tracker.fifo_read[id];
+        length = 7'(u_rob.u_tracker.burst_table[id*READS_PER_ID+index].last) + 7'd1;
+        received = position == 1'b0 ? 7'(u_rob.u_tracker.received[id]) : '0;
+        offset = s - (u_rob.u_tracker.burst_table[id*READS_PER_ID+index].slot + 4'(received));
+        holders[5+id*READS_PER_ID+index] = 2'(position) < u_rob.u_tracker.outstanding[id] &&
+            7'(offset) < length - received;
+      end
+    end
+    return holders;
+  endfunction
+
+  // at most one holder, as a chain of gates rather than a count
+  function automatic logic several(logic [LOOKUP_HOLDERS-1:0] holders);
+    logic seen;
+    logic twice;
+    seen  = 1'b0;
+    twice = 1'b0;
+    for (int k = 0; k < LOOKUP_HOLDERS; k++) begin
+      twice = twice || seen && holders[k];
+      seen  = seen || holders[k];
+    end
+    return twice;
+  endfunction
+
+  // The slot property is split in five, so that each proof step follows one side of the port or
+  // one direction.
+  function automatic logic [4:0] pending_wrong(beat_slot_t s);
+    logic [LOOKUP_HOLDERS-1:0] looked_up;
+    logic [READ_HOLDERS-1:0] read;
+    logic waiting;
+    looked_up = lookup_holders(s);
+    read = read_holders(s);
+    waiting = u_rob.u_mk_rob_chk.slot_owned[s] && !u_rob.u_mk_rob_chk.slot_written[s];
+    return {
+      !waiting && (looked_up != '0 || read != '0),
+      waiting && looked_up == '0 && read == '0,
+      looked_up != '0 && read != '0,
+      several(LOOKUP_HOLDERS'(read)),
+      several(looked_up)
+    };
+  endfunction
+
   logic pending_bad;
+  logic [4:0] pending_slot_bad;
 
   always_comb begin
     pending_bad = 1'b0;
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      lookup_pending[s] = '0;
-      read_pending[s]   = '0;
-
-      // rows not yet fully looked up
-      for (int p = 0; p < 16; p++) begin
-        beats_t first;
-        beat_slot_t offset;
-        first  = 5'(p) == {1'b0, row_issue[3:0]} ? u_rob.u_lookup.issue_index : '0;
-        offset = 4'(s) - (u_rob.u_lookup.rows[p].slot + 4'(first));
-        if (row_unissued[p] && 7'(offset) < u_rob.u_lookup.rows[p].beats - first) begin
-          lookup_pending[s] = lookup_pending[s] + 6'd1;
-        end
-      end
-      for (int place = 0; place < PLACES; place++) begin
-        if (places[place].valid && places[place].slot == 4'(s))
-          lookup_pending[s] = lookup_pending[s] + 6'd1;
-      end
-
-      // missed beats of the open run
-      begin
-        beat_slot_t offset;
-        offset = 4'(s) - (u_rob.u_lookup.rows[row_result[3:0]].slot + 4'(u_rob.u_lookup.run_start));
-        if (u_rob.u_lookup.run_open && 7'(offset) < popped - u_rob.u_lookup.run_start) begin
-          read_pending[s] = read_pending[s] + 6'd1;
-        end
-      end
-
-      // runs waiting for their bursts
-      for (int position = 0; position < 4; position++) begin
-        logic [1:0] index;
-        logic [6:0] room;
-        logic split;
-        beats_t first;
-        beat_slot_t offset;
-        index = u_rob.u_tracker.queue_read + 2'(position);
-        room = 7'd64 - 7'(u_rob.u_tracker.queue[index].beat_address[5:0]);
-        split = u_rob.u_tracker.queue[index].beats > room;
-        first = position == 0 && u_rob.u_tracker.part ? (split ? room : u_rob.u_tracker.queue[index].beats) : '0;
-        offset = 4'(s) - (u_rob.u_tracker.queue[index].slot + 4'(first));
-        if (queue_valid[position] && 7'(offset) < u_rob.u_tracker.queue[index].beats - first) begin
-          read_pending[s] = read_pending[s] + 6'd1;
-        end
-      end
-
-      // bursts in the id fifos, the head one partly received
-      for (int id = 0; id < IDS; id++) begin
-        for (int position = 0; position < READS_PER_ID; position++) begin
-          logic index;
-          logic [6:0] length;
-          logic [6:0] received;
-          beat_slot_t offset;
-          index = u_rob.u_tracker.fifo_read[id] + 1'(position);
-          length = 7'(u_rob.u_tracker.burst_table[{1'(id), index}].last) + 7'd1;
-          received = position == 0 ? 7'(u_rob.u_tracker.received[id]) : '0;
-          offset = 4'(s) - (u_rob.u_tracker.burst_table[{1'(id), index}].slot + 4'(received));
-          if (burst_valid[id*READS_PER_ID+position] && 7'(offset) < length - received) begin
-            read_pending[s] = read_pending[s] + 6'd1;
-          end
-        end
-      end
-
-      if (u_rob.u_mk_rob_chk.slot_owned[s] && !u_rob.u_mk_rob_chk.slot_written[s] ?
-          lookup_pending[s] + read_pending[s] != 6'd1 : lookup_pending[s] + read_pending[s] != '0) begin
-        pending_bad = 1'b1;
-      end
+      if (pending_wrong(4'(s)) != '0) pending_bad = 1'b1;
     end
+    pending_slot_bad = pending_wrong(chosen_slot);
   end
 
   // reservations and fills
+  function automatic logic reservation_wrong(beat_slot_t s);
+    logic looked_up;
+    logic shadow_differs;
+    looked_up = lookup_holders(s) != '0;
+    shadow_differs = u_rob.u_tracker.u_reservations.memory[s] !=
+        {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[s], u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[s]};
+    if (u_rob.u_tracker.reserved[s] != u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s]) begin
+      return 1'b1;
+    end
+    return u_rob.u_tracker.reserved[s] && (!u_rob.u_mk_rob_chk.slot_owned[s] ||
+        u_rob.u_mk_rob_chk.slot_written[s] || looked_up || shadow_differs);
+  endfunction
+
+  logic fill_bad;
   logic reserve_bad;
+  logic reserve_slot_bad;
 
   always_comb begin
-    reserve_bad = u_rob.u_tracker.fill_pending != u_rob.u_tracker.u_mk_rob_tracker_chk.fill_expected ||
+    fill_bad = u_rob.u_tracker.fill_pending != u_rob.u_tracker.u_mk_rob_tracker_chk.fill_expected ||
         u_rob.u_tracker.fill_count > 3'd4 ||
         u_rob.u_tracker.fill_write - u_rob.u_tracker.fill_read != u_rob.u_tracker.fill_count[1:0] ||
         u_rob.u_tracker.fill_count + 3'(u_rob.u_tracker.fill_pending) > 3'd4;
@@ -592,20 +668,14 @@ module formal_rob (
           u_rob.u_tracker.reserve_read_data !=
           {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[slot],
            u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[slot]}) begin
-        reserve_bad = 1'b1;
+        fill_bad = 1'b1;
       end
     end
+    reserve_bad = fill_bad;
     for (int s = 0; s < BEAT_SLOTS; s++) begin
-      if (u_rob.u_tracker.reserved[s] != u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s])
-        reserve_bad = 1'b1;
-      if (u_rob.u_tracker.reserved[s] &&
-          (!u_rob.u_mk_rob_chk.slot_owned[s] || u_rob.u_mk_rob_chk.slot_written[s] || lookup_pending[s] != '0 ||
-           u_rob.u_tracker.u_reservations.memory[s] !=
-           {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[s],
-            u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[s]})) begin
-        reserve_bad = 1'b1;
-      end
+      if (reservation_wrong(4'(s))) reserve_bad = 1'b1;
     end
+    reserve_slot_bad = reservation_wrong(chosen_slot);
   end
 
   // entries, followers, orders and slot ownership against the pointers
@@ -897,18 +967,25 @@ module formal_rob (
     end
   end
 
-  // Invariants of the cycle before, assumed by group. A group proved with its own invariants of
-  // the cycle before, and only the lower groups of the same cycle, is sound by induction on time.
+  // Invariants of the cycle before, assumed by group. A group proved with invariants of the cycle
+  // before, and only the lower groups of the same cycle, is sound by induction on time. Each task
+  // removes the assumptions it does not need, to keep its query small.
   logic [ 8:0] lookup_held;
   logic [ 8:0] order_held;
   logic [ 5:0] ids_held;
   logic [ 2:0] regions_held;
-  logic [17:0] rest_held;
+  logic [10:0] rest_held;
+  logic [ 4:0] bookkeeping_held;
+  logic [ 1:0] pending_held;
+  logic [ 6:0] slot_held;
   logic [ 8:0] lookup_before;
   logic [ 8:0] order_before;
   logic [ 5:0] ids_before;
   logic [ 2:0] regions_before;
-  logic [17:0] rest_before;
+  logic [10:0] rest_before;
+  logic [ 4:0] bookkeeping_before;
+  logic [ 1:0] pending_before;
+  logic [ 6:0] slot_before;
 
   assign lookup_held = ~{
     lookup_bad, unanswered_bad,
@@ -934,7 +1011,6 @@ module formal_rob (
   };
   assign regions_held = ~{chain_bad, follower_bad, bounds_bad};
   assign rest_held = ~{
-    counts_bad, slots_bad, written_bad, tracker_bad, rows_bad, pending_bad, reserve_bad,
     u_rob.u_mk_rob_chk.double_allocation, u_rob.u_mk_rob_chk.write_unowned,
     u_rob.u_mk_rob_chk.write_complete, u_rob.u_mk_rob_chk.released_incomplete,
     u_rob.u_mk_rob_chk.read_unowned, u_rob.u_mk_rob_chk.write_repeated,
@@ -943,12 +1019,19 @@ module formal_rob (
     u_rob.u_tracker.u_mk_rob_tracker_chk.fill_missing, u_rob.u_tracker.u_mk_rob_tracker_chk.fill_mismatch
   };
 
+  assign bookkeeping_held = ~{counts_bad, slots_bad, written_bad, tracker_bad, rows_bad};
+  assign pending_held = ~{pending_bad, reserve_bad};
+  assign slot_held = ~{pending_slot_bad, reserve_slot_bad, fill_bad};
+
   always_ff @(posedge clk) begin
     lookup_before <= rst_n ? lookup_held : '1;
     order_before <= rst_n ? order_held : '1;
     ids_before <= rst_n ? ids_held : '1;
     regions_before <= rst_n ? regions_held : '1;
     rest_before <= rst_n ? rest_held : '1;
+    pending_before <= rst_n ? pending_held : '1;
+    bookkeeping_before <= rst_n ? bookkeeping_held : '1;
+    slot_before <= rst_n ? slot_held : '1;
   end
 
   always_comb begin
@@ -958,6 +1041,13 @@ module formal_rob (
       ids_held_before : assume (&ids_before);
       regions_held_before : assume (&regions_before);
       rest_held_before : assume (&rest_before);
+      pending_held_before : assume (&pending_before);
+      counts_held_before : assume (bookkeeping_before[4]);
+      slots_held_before : assume (bookkeeping_before[3]);
+      written_held_before : assume (bookkeeping_before[2]);
+      tracker_held_before : assume (bookkeeping_before[1]);
+      rows_held_before : assume (bookkeeping_before[0]);
+      slot_held_before : assume (&slot_before);
     end
   end
 
@@ -973,12 +1063,20 @@ module formal_rob (
       slots_consistent : assert (!slots_bad);
       written_consistent : assert (!written_bad);
       pipeline_consistent : assert (!pipeline_bad);
-      tracker_consistent : assert (!tracker_bad);
+      runs_inside_regions : assert (!runs_bad);
+      bursts_inside_regions : assert (!bursts_bad);
       lookups_consistent : assert (!lookup_bad);
       rows_consistent : assert (!rows_bad);
       unanswered_consistent : assert (!unanswered_bad);
       beats_pending_once : assert (!pending_bad);
       reservations_consistent : assert (!reserve_bad);
+      slot_held_in_lookup_once : assert (!pending_slot_bad[0]);
+      slot_held_in_read_once : assert (!pending_slot_bad[1]);
+      slot_held_on_one_side : assert (!pending_slot_bad[2]);
+      slot_held_while_unwritten : assert (!pending_slot_bad[3]);
+      slot_held_only_while_unwritten : assert (!pending_slot_bad[4]);
+      slot_reservation_consistent : assert (!reserve_slot_bad);
+      fills_consistent : assert (!fill_bad);
       ids_consistent : assert (!ids_bad);
       queue_bounded : assert (!queue_bad);
     end

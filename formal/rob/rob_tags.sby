@@ -1,23 +1,39 @@
 [tasks]
-lookup prove
-order prove
-ids prove
-regions prove
-slots prove
 pending prove
-reads prove
+rows prove
+reservations prove
+tracker_runs prove
+tracker_bursts prove
+pending_lookup prove
+slots prove
 checks prove
+pending_read prove
+fills prove
+lookup prove
+regions prove
+ids prove
+order prove
 cover
+bounded bmc
 
 [options]
+timeout 840
 prove: mode prove
 prove: depth 1
+pending: timeout 600
+rows: timeout 600
+# Every cover point is checked at step 15 alone, which each one reaches with the environment
+# idling where it needs to. Proving them unreachable at the earlier steps took most of the run.
 cover: mode cover
-cover: depth 24
-timeout 840
+cover: depth 16
+cover: skip 15
+bmc: mode bmc
+bmc: depth 7
 
 [engines]
-smtbmc bitwuzla
+cover: smtbmc yices
+bmc: abc bmc3
+prove: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top formal_rob mk_pkg.sv mk_row_if.sv mk_axi_read_if.sv mk_beat_if.sv mk_cache_if.sv mk_job_if.sv mk_job_event_if.sv mk_log_if.sv mk_counter_if.sv mk_ram_1r1w.sv mk_rob_tracker.sv mk_rob_lookup.sv mk_rob.sv mk_rob_tracker_chk.sv mk_rob_lookup_chk.sv mk_rob_chk.sv formal_rob.sv
@@ -26,34 +42,66 @@ memory_map
 opt -fast
 
 # lookup and order stand on their own invariants of the cycle before, ids and regions add lookup
-# and order of the same cycle, slots, pending and reads all of them, and checks every invariant
-# of the same cycle (see formal_rob.sv)
+# and order of the same cycle, and the groups above them all four. The slot groups are proved for
+# one freely chosen slot (see formal_rob.sv), so they assume only that slot's invariants of the
+# cycle before. rows takes every slot group and both tracker groups of the same cycle, and checks
+# every invariant of the same cycle.
 select -set lookup formal_rob/lookups_consistent formal_rob/unanswered_consistent
 select -set order formal_rob/entries_consistent formal_rob/states_consistent formal_rob/orders_consistent formal_rob/pipeline_consistent
 select -set ids formal_rob/ids_consistent formal_rob/queue_bounded
 select -set regions formal_rob/regions_chained formal_rob/followers_consistent formal_rob/beats_bounded
 select -set slots formal_rob/slots_consistent formal_rob/written_consistent formal_rob/counts_consistent
-select -set pending formal_rob/beats_pending_once formal_rob/reservations_consistent
-select -set reads formal_rob/tracker_consistent formal_rob/rows_consistent
-select -set invariants @lookup @order @ids @regions @slots @pending @reads %u %u %u %u %u %u
+select -set pending formal_rob/slot_held_on_one_side formal_rob/slot_held_while_unwritten formal_rob/slot_held_only_while_unwritten
+select -set pending_lookup formal_rob/slot_held_in_lookup_once
+select -set pending_read formal_rob/slot_held_in_read_once
+select -set reservations formal_rob/slot_reservation_consistent
+select -set fills formal_rob/fills_consistent
+select -set slot_groups @pending @pending_lookup @pending_read @reservations @fills %u %u %u %u
+select -set every_slot formal_rob/beats_pending_once formal_rob/reservations_consistent
+select -set tracker_runs formal_rob/runs_inside_regions
+select -set tracker_bursts formal_rob/bursts_inside_regions
+select -set tracker @tracker_runs @tracker_bursts %u
+select -set rows formal_rob/rows_consistent
+select -set base @lookup @order @ids @regions %u %u %u
+select -set invariants @base @slots @slot_groups @every_slot @tracker @rows %u %u %u %u %u
 lookup: chformal -assert -remove formal_rob/t:$check @lookup %d
-lookup: chformal -assume -remove formal_rob/order_held_before formal_rob/ids_held_before formal_rob/regions_held_before formal_rob/rest_held_before
+lookup: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before %d
 order: chformal -assert -remove formal_rob/t:$check @order %d
-order: chformal -assume -remove formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/regions_held_before formal_rob/rest_held_before
+order: chformal -assume -remove formal_rob/*_held_before formal_rob/order_held_before %d
 ids: chformal -assert -remove formal_rob/t:$check @lookup @ids %u %d
 ids: chformal -assert -assert2assume @lookup
-ids: chformal -assume -remove formal_rob/order_held_before formal_rob/regions_held_before formal_rob/rest_held_before
+ids: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before formal_rob/ids_held_before %u %d
 regions: chformal -assert -remove formal_rob/t:$check @order @regions %u %d
 regions: chformal -assert -assert2assume @order
-regions: chformal -assume -remove formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/rest_held_before
-slots: chformal -assert -remove formal_rob/t:$check @lookup @order @ids @regions @slots %u %u %u %u %d
-slots: chformal -assert -assert2assume @lookup @order @ids @regions %u %u %u
-pending: chformal -assert -remove formal_rob/t:$check @lookup @order @ids @regions @pending %u %u %u %u %d
-pending: chformal -assert -assert2assume @lookup @order @ids @regions %u %u %u
-reads: chformal -assert -remove formal_rob/t:$check @lookup @order @ids @regions @reads %u %u %u %u %d
-reads: chformal -assert -assert2assume @lookup @order @ids @regions %u %u %u
+regions: chformal -assume -remove formal_rob/*_held_before formal_rob/order_held_before formal_rob/regions_held_before %u %d
+slots: chformal -assert -remove formal_rob/t:$check @base @slots %u %d
+slots: chformal -assert -assert2assume @base
+slots: chformal -assume -remove formal_rob/slot_held_before
+pending: chformal -assert -remove formal_rob/t:$check @base @pending %u %d
+pending: chformal -assert -assert2assume @base
+pending: chformal -assume -remove formal_rob/pending_held_before formal_rob/written_held_before
+pending_lookup: chformal -assert -remove formal_rob/t:$check @base @pending_lookup %u %d
+pending_lookup: chformal -assert -assert2assume @base
+pending_lookup: chformal -assume -remove formal_rob/pending_held_before
+pending_read: chformal -assert -remove formal_rob/t:$check @base @pending_read %u %d
+pending_read: chformal -assert -assert2assume @base
+pending_read: chformal -assume -remove formal_rob/pending_held_before
+reservations: chformal -assert -remove formal_rob/t:$check @base @reservations %u %d
+reservations: chformal -assert -assert2assume @base
+reservations: chformal -assume -remove formal_rob/pending_held_before
+fills: chformal -assert -remove formal_rob/t:$check @base @fills %u %d
+fills: chformal -assert -assert2assume @base
+tracker_runs: chformal -assert -remove formal_rob/t:$check @base @tracker_runs %u %d
+tracker_runs: chformal -assert -assert2assume @base
+tracker_bursts: chformal -assert -remove formal_rob/t:$check @base @tracker_bursts %u %d
+tracker_bursts: chformal -assert -assert2assume @base
+rows: chformal -assert -remove formal_rob/t:$check @base @slot_groups @every_slot @tracker @rows %u %u %u %u %d
+rows: chformal -assert -assert2assume @base @slot_groups @every_slot @tracker %u %u %u
 checks: chformal -assert -assert2assume @invariants
 checks: chformal -assume -remove formal_rob/*_held_before
+cover: chformal -assume -remove formal_rob/*_held_before
+bounded: chformal -assume -remove formal_rob/*_held_before
+bounded: chformal -assert -remove formal_rob/t:$check @pending @rows %u %d
 opt_clean
 
 [files]
