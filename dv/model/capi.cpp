@@ -68,3 +68,67 @@ extern "C" int mk_pool_bag(uint32_t format, uint32_t pooling, uint32_t output_fo
   std::memcpy(out, p.outputs[0].bytes.data(), p.outputs[0].bytes.size());
   return 0;
 }
+
+extern "C" uint32_t mk_scatter_update(uint32_t table_format, uint32_t coefficient, uint32_t gradient, uint32_t value) {
+  return mk::scatter_update(table_format, coefficient, gradient, value);
+}
+
+extern "C" uint32_t mk_scatter_element(uint32_t table_format, uint32_t gradient_format, uint32_t coefficient,
+                                      uint32_t gradient, uint32_t value) {
+  return mk::scatter_element(table_format, gradient_format, coefficient, gradient, value);
+}
+
+extern "C" uint32_t mk_scatter_coefficient(uint32_t pooling, uint32_t weight, uint32_t count) {
+  return mk::scatter_coefficient(pooling, weight, count);
+}
+
+// runs one scatter-add job over a table of rows x pitch bytes, which it updates in place; each error is three
+// words (kind, offset, size), kind 0 a read error in the table, 1 a read error in the gradients and 2 a write
+// error in the table; returns the status, or -1 when the model allows more than one
+extern "C" int mk_scatter_job(uint32_t format, uint32_t pooling, uint32_t gradient_format, uint32_t dim, uint32_t pitch,
+                              uint32_t rows, uint8_t* table, uint32_t bags, const uint32_t* offsets,
+                              const uint32_t* indices, const uint32_t* weights, const uint8_t* gradients,
+                              uint32_t stride, uint32_t error_count, const uint64_t* errors, uint32_t* flagged) {
+  RegionMemory memory;
+  mk::Model model(memory);
+  model.set_table(0, mk::TableDescriptor::make(kTableBase, rows, pitch, dim, format, false));
+  memory.put(kTableBase, std::vector<uint8_t>(table, table + uint64_t(rows) * pitch));
+
+  const uint32_t count = offsets[bags];
+  std::vector<uint8_t> offset_bytes(4ull * (bags + 1));
+  std::memcpy(offset_bytes.data(), offsets, offset_bytes.size());
+  memory.put(kOffsetBase, offset_bytes);
+  std::vector<uint8_t> index_bytes(4ull * count);
+  std::vector<uint8_t> weight_bytes(4ull * count);
+  std::memcpy(index_bytes.data(), indices, index_bytes.size());
+  std::memcpy(weight_bytes.data(), weights, weight_bytes.size());
+  memory.put(kIndexBase, index_bytes);
+  memory.put(kWeightBase, weight_bytes);
+  memory.put(kOutputBase, std::vector<uint8_t>(gradients, gradients + uint64_t(bags) * stride));
+
+  for (uint32_t i = 0; i < error_count; i++) {
+    mk::ErrorRange range;
+    const uint64_t kind = errors[3 * i];
+    range.base = (kind == 1 ? kOutputBase : kTableBase) + errors[3 * i + 1];
+    range.size = errors[3 * i + 2];
+    range.on_read = kind != 2;
+    range.on_write = kind == 2;
+    model.add_error(range);
+  }
+
+  mk::JobDescriptor d;
+  d.control = mk::JobDescriptor::make_control(0, pooling, gradient_format, false, false, false, true);
+  d.bags = bags;
+  d.offset_base = kOffsetBase;
+  d.index_base = kIndexBase;
+  d.weight_base = kWeightBase;
+  d.output_base = kOutputBase;
+  d.output_stride = stride;
+
+  const mk::JobPrediction p = model.predict(0, d);
+  for (const mk::ScatterRow& row : p.scatter.rows)
+    std::memcpy(table + (row.address - kTableBase), row.values.back().data(), row.values.back().size());
+  if (flagged) *flagged = p.flagged_min;
+  if (p.statuses.size() != 1) return -1;
+  return static_cast<int>(*p.statuses.begin());
+}

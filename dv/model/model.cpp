@@ -1,7 +1,9 @@
 #include "model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <map>
 
 #include "fp.h"
 
@@ -13,7 +15,7 @@ constexpr uint64_t kAddressLimit = 1ull << 48;
 constexpr uint64_t kMaxBagIndices = 1ull << 24;
 constexpr uint64_t kControlBeatBytes = 32;
 constexpr uint64_t kRowBeatBytes = 64;
-constexpr uint32_t kControlReservedMask = 0xFF80FC00u;
+constexpr uint32_t kControlReservedMask = 0xFF00FC00u;
 
 uint32_t load32(const uint8_t* bytes) {
   return bytes[0] | (bytes[1] << 8) | (bytes[2] << 16) | (static_cast<uint32_t>(bytes[3]) << 24);
@@ -28,6 +30,32 @@ void store32(uint8_t* bytes, uint32_t value) {
 void store64(uint8_t* bytes, uint64_t value) {
   store32(bytes, static_cast<uint32_t>(value));
   store32(bytes + 4, static_cast<uint32_t>(value >> 32));
+}
+
+// elements of fp32, fp16 and bf16 rows and gradients, whose format codes agree
+uint32_t element_bytes(uint32_t format) { return format == kFp32 ? 4 : 2; }
+
+uint32_t load_element(const uint8_t* bytes, uint32_t format) {
+  return format == kFp32 ? load32(bytes) : static_cast<uint32_t>(bytes[0] | (bytes[1] << 8));
+}
+
+void store_element(uint8_t* bytes, uint32_t format, uint32_t value) {
+  if (format == kFp32) {
+    store32(bytes, value);
+    return;
+  }
+  bytes[0] = static_cast<uint8_t>(value);
+  bytes[1] = static_cast<uint8_t>(value >> 8);
+}
+
+uint32_t widen(uint32_t value, uint32_t format) {
+  if (format == kFp16) return f16_to_f32(static_cast<uint16_t>(value));
+  if (format == kBf16) return bf16_to_f32(static_cast<uint16_t>(value));
+  return value;
+}
+
+uint64_t row_beat_count(uint64_t address, uint64_t size) {
+  return (address + size - 1) / kRowBeatBytes - address / kRowBeatBytes + 1;
 }
 
 }  // namespace
@@ -81,9 +109,9 @@ uint32_t row_bytes(uint32_t format, uint32_t dim) {
 uint32_t output_element_bytes(uint32_t output_format) { return output_format == kOutFp32 ? 4 : 2; }
 
 uint32_t JobDescriptor::make_control(uint32_t table, uint32_t pooling, uint32_t output_format, bool index64,
-                                     bool abort_rule, bool irq) {
+                                     bool abort_rule, bool irq, bool scatter) {
   return (table & 0x3FF) | ((pooling & 3) << 16) | ((output_format & 3) << 18) | (index64 ? 1u << 20 : 0) |
-         (abort_rule ? 1u << 21 : 0) | (irq ? 1u << 22 : 0);
+         (abort_rule ? 1u << 21 : 0) | (irq ? 1u << 22 : 0) | (scatter ? kControlScatter : 0);
 }
 
 std::array<uint8_t, 64> JobDescriptor::encode() const {
@@ -140,6 +168,8 @@ JobPrediction JobPrediction::or_aborted() const {
   a.outputs.clear();
   for (const LogEntry& entry : log_required) a.log_optional_codes.insert(entry.code);
   a.log_required.clear();
+  for (LogBound& bound : a.log_bounded) bound.min = 0;
+  a.scatter.any_prefix = true;
   return a;
 }
 
@@ -182,6 +212,13 @@ std::string JobPrediction::check_record(const CompletionRecord& record) const {
   uint32_t written_max = bags_written_max;
   if (JobPrediction::is_abort_status(record.code()) || record.code() == kStatusInvalid) written_min = 0;
   if (record.code() == kStatusInvalid) written_max = 0;
+
+  // a scatter-add job reports every bag or none
+  if (scatter.active) {
+    const uint32_t code = record.code();
+    const bool finished = code == kStatusOk || code == kStatusOkFlagged || code == kStatusWriteError;
+    written_min = written_max = finished ? descriptor.bags : 0;
+  }
   if (record.bags_written < written_min || record.bags_written > written_max) {
     snprintf(buffer, sizeof buffer, "bags written %u, expected %u..%u", record.bags_written, written_min,
              written_max);
@@ -201,6 +238,7 @@ uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const
   if (d.table() >= 1024) causes |= kCauseTable;
   if (dim < 8 || dim > 1024) causes |= kCauseDim;
   if (format > kInt4) causes |= kCauseFormat;
+  if (d.scatter() && format > kBf16) causes |= kCauseFormat;
 
   bool aligned = t.base() % 4 == 0 && t.pitch() % 4 == 0;
   if (format <= kInt4 && t.pitch() < row_bytes(format, dim)) aligned = false;
@@ -220,6 +258,7 @@ uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const
   if (!addressable) causes |= kCauseAddress;
 
   if (d.output_format() > kOutBf16 || (d.control & kControlReservedMask) != 0) causes |= kCauseMode;
+  if (d.scatter() && d.pooling() == kMax) causes |= kCauseMode;
   return causes;
 }
 
@@ -281,6 +320,10 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
   }
   if (d.bags == 0) {
     p.statuses = {kStatusOk};
+    return p;
+  }
+  if (d.scatter()) {
+    predict_scatter(p);
     return p;
   }
 
@@ -431,6 +474,284 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
     p.bags_written_min = p.bags_written_max = d.bags;
   }
   return p;
+}
+
+uint32_t row_port(uint64_t index) { return static_cast<uint32_t>(__builtin_parityll(index)); }
+
+uint32_t scatter_coefficient(uint32_t pooling, uint32_t weight, uint32_t count) {
+  if (pooling == kWeightedSum) return weight;
+  if (pooling == kMean) return f32_div(kF32One, f32_from_u32(count));
+  return kF32One;
+}
+
+uint32_t scatter_update(uint32_t table_format, uint32_t coefficient, uint32_t gradient, uint32_t value) {
+  const uint32_t sum = f32_fma(coefficient, gradient, value);
+  if (table_format == kFp16) return f32_to_f16(sum);
+  if (table_format == kBf16) return f32_to_bf16(sum);
+  return sum;
+}
+
+uint32_t scatter_element(uint32_t table_format, uint32_t gradient_format, uint32_t coefficient, uint32_t gradient,
+                         uint32_t value) {
+  return scatter_update(table_format, coefficient, widen(gradient, gradient_format), widen(value, table_format));
+}
+
+void OverlayMemory::read(uint64_t address, uint8_t* data, size_t size) const {
+  memory_.read(address, data, size);
+  if (rows_.empty() || size == 0) return;
+  auto it = rows_.upper_bound(address);
+  if (it != rows_.begin()) --it;
+  for (; it != rows_.end() && it->first < address + size; ++it) {
+    const uint64_t start = std::max(it->first, address);
+    const uint64_t end = std::min<uint64_t>(it->first + it->second.size(), address + size);
+    if (start < end) std::memcpy(data + (start - address), it->second.data() + (start - it->first), end - start);
+  }
+}
+
+void OverlayMemory::put(uint64_t address, const std::vector<uint8_t>& bytes) { rows_[address] = bytes; }
+
+bool ScatterRow::holds(const uint8_t* bytes, size_t k) const {
+  const std::vector<uint8_t>& value = values.at(k);
+  return std::memcmp(bytes, value.data(), value.size()) == 0;
+}
+
+int ScatterRow::prefix_of(const uint8_t* bytes) const {
+  for (size_t k = 0; k < values.size(); k++)
+    if (holds(bytes, k)) return static_cast<int>(k);
+  return -1;
+}
+
+const ScatterRow* ScatterPrediction::row_containing(uint64_t address) const {
+  auto it = by_address_.upper_bound(address);
+  if (it == by_address_.begin()) return nullptr;
+  --it;
+  const ScatterRow& row = rows[it->second];
+  return address < row.address + row_bytes ? &row : nullptr;
+}
+
+std::string JobPrediction::check_table(const MemoryView& memory, uint32_t status,
+                                       const std::set<uint64_t>& skip) const {
+  if (!scatter.active) return "";
+  const bool finished =
+      status == kStatusOk || status == kStatusOkFlagged || (status == kStatusWriteError && !scatter.any_prefix);
+  const uint32_t format = scatter.table_format;
+  const uint32_t step = element_bytes(format);
+  std::vector<uint8_t> seen(scatter.row_bytes);
+  char buffer[256];
+  for (const ScatterRow& row : scatter.rows) {
+    if ((row.write_error && row.may_write()) || skip.count(row.address)) continue;
+    memory.read(row.address, seen.data(), seen.size());
+    const size_t updates = row.values.size() - 1;
+    if (finished ? row.holds(seen.data(), updates) : row.prefix_of(seen.data()) >= 0) continue;
+
+    // name the first element that differs from the final row
+    const std::vector<uint8_t>& expected = row.values.back();
+    size_t e = 0;
+    while (e + 1 < seen.size() / step && load_element(&seen[e * step], format) ==
+                                             load_element(&expected[e * step], format))
+      e++;
+    snprintf(buffer, sizeof buffer,
+             "row %llu at 0x%llx %s of its %zu updates: element %zu holds 0x%0*x, final value 0x%0*x",
+             static_cast<unsigned long long>(row.index), static_cast<unsigned long long>(row.address),
+             finished ? "does not hold the last" : "holds no prefix", updates, e, static_cast<int>(2 * step),
+             load_element(&seen[e * step], format), static_cast<int>(2 * step),
+             load_element(&expected[e * step], format));
+    return buffer;
+  }
+  return "";
+}
+
+void Model::apply(const JobPrediction& prediction) {
+  const ScatterPrediction& s = prediction.scatter;
+  if (!s.active || s.any_prefix) return;
+  for (const ScatterRow& row : s.rows)
+    if (row.may_write() && !row.write_error) memory_.put(row.address, row.values.back());
+}
+
+void Model::predict_scatter(JobPrediction& p) const {
+  const JobDescriptor& d = p.descriptor;
+  const TableDescriptor& t = p.table;
+  const uint32_t seq = p.seq;
+  const uint32_t dim = t.dim();
+  const uint32_t format = t.format();
+  const uint32_t size = row_bytes(format, dim);
+  const uint32_t index_bytes = d.index_bytes();
+  const uint32_t pooling = d.pooling();
+  const uint32_t gradient_format = d.gradient_format();
+  const uint32_t gradient_size = dim * output_element_bytes(gradient_format);
+  const uint32_t row_step = element_bytes(format);
+  const uint32_t gradient_step = element_bytes(gradient_format);
+
+  ScatterPrediction& s = p.scatter;
+  s.active = true;
+  s.table_format = format;
+  s.row_bytes = size;
+
+  std::set<uint32_t> abort_causes;
+  std::vector<LogEntry> logs;
+  uint32_t flagged = 0;
+  std::map<uint64_t, size_t> row_of_index;
+  std::vector<uint8_t> gradient(gradient_size);
+  std::vector<uint8_t> value(size);
+
+  const uint64_t address_mask = kAddressLimit - 1;
+  auto offset_at = [&](uint64_t b) {
+    const uint64_t address = (d.offset_base + b * index_bytes) & address_mask;
+    return index_bytes == 8 ? memory_.read64(address) : memory_.read32(address);
+  };
+
+  uint64_t next_position = 0;
+  bool stopped = false;
+  for (uint32_t b = 0; b < d.bags && !stopped; b++) {
+    const uint64_t first_address = (d.offset_base + static_cast<uint64_t>(b) * index_bytes) & address_mask;
+    if (read_fails(first_address, 2 * index_bytes, kControlBeatBytes)) {
+      abort_causes.insert(kStatusArrayError);
+      stopped = true;
+      break;
+    }
+    const uint64_t start = offset_at(b);
+    const uint64_t end = offset_at(b + 1);
+    next_position = start;
+    if (end < start || end - start > kMaxBagIndices) {
+      abort_causes.insert(kStatusOffsetError);
+      logs.push_back({kLogOffset, kSourceStreamer, seq, b});
+      stopped = true;
+      break;
+    }
+    const uint32_t count = static_cast<uint32_t>(end - start);
+    const uint64_t gradient_address = d.gradient_address(b);
+    const bool gradient_fails = read_fails(gradient_address, gradient_size, kRowBeatBytes);
+    bool gradient_loaded = false;
+
+    for (uint64_t position = start; position < end; position++) {
+      next_position = position;
+      const uint64_t index_address = (d.index_base + position * index_bytes) & address_mask;
+      if (read_fails(index_address, index_bytes, kControlBeatBytes)) {
+        abort_causes.insert(kStatusArrayError);
+        stopped = true;
+        break;
+      }
+      uint32_t weight = kF32One;
+      if (pooling == kWeightedSum) {
+        const uint64_t weight_address = (d.weight_base + position * 4) & address_mask;
+        if (read_fails(weight_address, 4, kControlBeatBytes)) {
+          abort_causes.insert(kStatusArrayError);
+          stopped = true;
+          break;
+        }
+        weight = memory_.read32(weight_address);
+      }
+      const uint64_t index = index_bytes == 8 ? memory_.read64(index_address) : memory_.read32(index_address);
+      p.rows++;
+
+      if (index >= t.rows()) {
+        if (d.abort_rule()) abort_causes.insert(kStatusIndexError);
+        else flagged++;
+        logs.push_back({kLogIndexRange, kSourceStreamer, seq, index});
+        continue;
+      }
+
+      // every port with an index of the bag reads its gradient once
+      const uint32_t port = row_port(index);
+      if (!gradient_loaded) {
+        s.gradients.push_back({b, gradient_address, gradient_size, 0, gradient_fails});
+        memory_.read(gradient_address, gradient.data(), gradient_size);
+        gradient_loaded = true;
+      }
+      s.gradients.back().ports |= 1u << port;
+
+      auto found = row_of_index.find(index);
+      if (found == row_of_index.end()) {
+        ScatterRow row;
+        row.index = index;
+        row.address = t.base() + index * t.pitch();
+        row.port = port;
+        row.read_error = read_fails(row.address, size, kRowBeatBytes);
+        row.write_error = write_fails(row.address, size);
+        row.values.emplace_back(size);
+        memory_.read(row.address, row.values[0].data(), size);
+        found = row_of_index.emplace(index, s.rows.size()).first;
+        s.rows.push_back(std::move(row));
+      }
+      ScatterRow& row = s.rows[found->second];
+      row.occurrences++;
+
+      // an occurrence dropped for both reasons is flagged once
+      if (row.read_error || gradient_fails) {
+        row.dropped++;
+        if (d.abort_rule()) abort_causes.insert(kStatusReadError);
+        else flagged++;
+        continue;
+      }
+
+      const uint32_t coefficient = scatter_coefficient(pooling, weight, count);
+      value = row.values.back();
+      for (uint32_t e = 0; e < dim; e++) {
+        const uint32_t x = load_element(&value[e * row_step], format);
+        const uint32_t g = load_element(&gradient[e * gradient_step], gradient_format);
+        store_element(&value[e * row_step], format, scatter_element(format, gradient_format, coefficient, g, x));
+      }
+      row.updates.push_back({position, b, coefficient});
+      row.values.push_back(value);
+    }
+    if (!stopped) next_position = end;
+  }
+  if (stopped) s.stop_position = next_position;
+
+  // read and write errors
+  bool write_error = false;
+  for (const ScatterGradient& g : s.gradients) {
+    const uint64_t beats = row_beat_count(g.address, g.bytes);
+    for (uint32_t port = 0; port < 2; port++) {
+      if (!(g.ports >> port & 1)) continue;
+      s.read_beats_min += beats;
+      s.read_beats_max += beats;
+      if (g.read_error) logs.push_back({kLogRowRead, kSourcePort0 + port, seq, g.address});
+    }
+  }
+  for (size_t k = 0; k < s.rows.size(); k++) {
+    const ScatterRow& row = s.rows[k];
+    const uint32_t source = kSourcePort0 + row.port;
+    const uint64_t beats = row_beat_count(row.address, size);
+    s.by_address_[row.address] = k;
+    s.read_beats_min += beats;
+    s.read_beats_max += beats * row.occurrences;
+    if (row.read_error) {
+      p.log_bounded.push_back({{kLogRowRead, source, seq, row.address}, 1, row.occurrences});
+      continue;
+    }
+    // a row is written back only from a holding in which one of its indices updated it
+    if (row.updates.empty()) continue;
+    s.rows_written_min++;
+    s.rows_written_max += row.updates.size();
+    if (row.write_error) {
+      // whether a row split at 4 KB logs each failing burst is left open, so both are allowed
+      const uint32_t bursts = row.address / 4096 == (row.address + size - 1) / 4096 ? 1 : 2;
+      const uint32_t most = bursts * static_cast<uint32_t>(row.updates.size());
+      p.log_bounded.push_back({{kLogOutputWrite, source, seq, row.address}, 1, most});
+      p.write_error_ranges.push_back({row.address, size});
+      write_error = true;
+    }
+  }
+  for (const LogBound& bound : p.log_bounded) p.log_optional_codes.insert(bound.entry.code);
+
+  p.bags_written_min = p.bags_written_max = d.bags;
+  if (!abort_causes.empty()) {
+    p.statuses = abort_causes;
+    if (write_error) p.statuses.insert(kStatusWriteError);
+    p.flagged_min = 0;
+    p.flagged_max = flagged;
+    for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);
+    if (abort_causes.count(kStatusArrayError)) p.log_optional_codes.insert(kLogArrayRead);
+    for (LogBound& bound : p.log_bounded) bound.min = 0;
+    s.any_prefix = true;
+    return;
+  }
+
+  p.flagged_min = p.flagged_max = flagged;
+  p.log_required = logs;
+  if (write_error) p.statuses = {kStatusWriteError};
+  else p.statuses = {flagged ? kStatusOkFlagged : kStatusOk};
 }
 
 }  // namespace mk

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -95,6 +96,18 @@ struct TableDescriptor {
 uint32_t row_bytes(uint32_t format, uint32_t dim);
 uint32_t output_element_bytes(uint32_t output_format);
 
+constexpr uint32_t kControlScatter = 1u << 23;
+
+// port of a row in a scatter-add job
+uint32_t row_port(uint64_t index);
+
+uint32_t scatter_coefficient(uint32_t pooling, uint32_t weight, uint32_t count);
+// narrow(fma(c, g, x)) in the table's own encoding, with g and x widened to fp32
+uint32_t scatter_update(uint32_t table_format, uint32_t coefficient, uint32_t gradient, uint32_t value);
+// the same from a gradient and a row element in their own encodings
+uint32_t scatter_element(uint32_t table_format, uint32_t gradient_format, uint32_t coefficient, uint32_t gradient,
+                         uint32_t value);
+
 struct JobDescriptor {
   uint32_t control = 0;
   uint32_t bags = 0;
@@ -111,10 +124,13 @@ struct JobDescriptor {
   bool index64() const { return (control >> 20) & 1; }
   bool abort_rule() const { return (control >> 21) & 1; }
   bool irq() const { return (control >> 22) & 1; }
+  bool scatter() const { return (control & kControlScatter) != 0; }
   uint32_t index_bytes() const { return index64() ? 8 : 4; }
+  uint32_t gradient_format() const { return output_format(); }
+  uint64_t gradient_address(uint32_t bag) const { return output_base + static_cast<uint64_t>(bag) * output_stride; }
 
   static uint32_t make_control(uint32_t table, uint32_t pooling, uint32_t output_format, bool index64,
-                               bool abort_rule, bool irq);
+                               bool abort_rule, bool irq, bool scatter = false);
   std::array<uint8_t, 64> encode() const;
 };
 
@@ -125,6 +141,66 @@ struct LogEntry {
   uint64_t detail = 0;
 
   std::string text() const;
+};
+
+// an entry that may appear between min and max times
+struct LogBound {
+  LogEntry entry;
+  uint32_t min = 0;
+  uint32_t max = 0;
+};
+
+struct RowUpdate {
+  uint64_t position = 0;
+  uint32_t bag = 0;
+  uint32_t coefficient = 0;
+};
+
+struct ScatterRow {
+  uint64_t index = 0;
+  uint64_t address = 0;
+  uint32_t port = 0;
+  uint32_t occurrences = 0;
+  uint32_t dropped = 0;
+  bool read_error = false;
+  bool write_error = false;
+  std::vector<RowUpdate> updates;
+  // values[k] holds the row after its first k updates
+  std::vector<std::vector<uint8_t>> values;
+
+  // only a holding of the row in which one of its indices updated it is written back
+  bool may_write() const { return !updates.empty(); }
+  bool holds(const uint8_t* bytes, size_t k) const;
+  // the smallest k whose value the bytes hold, or -1
+  int prefix_of(const uint8_t* bytes) const;
+};
+
+struct ScatterGradient {
+  uint32_t bag = 0;
+  uint64_t address = 0;
+  uint32_t bytes = 0;
+  uint32_t ports = 0;
+  bool read_error = false;
+};
+
+struct ScatterPrediction {
+  bool active = false;
+  bool any_prefix = false;
+  uint32_t table_format = 0;
+  uint32_t row_bytes = 0;
+  uint64_t stop_position = UINT64_MAX;
+  std::vector<ScatterRow> rows;
+  std::vector<ScatterGradient> gradients;
+  uint64_t rows_written_min = 0;
+  uint64_t rows_written_max = 0;
+  uint64_t read_beats_min = 0;
+  uint64_t read_beats_max = 0;
+
+  const ScatterRow* row_containing(uint64_t address) const;
+
+ private:
+  friend class Model;
+  std::map<uint64_t, size_t> by_address_;
 };
 
 struct BagOutput {
@@ -167,6 +243,9 @@ struct JobPrediction {
   std::vector<LogEntry> log_required;
   std::set<uint32_t> log_optional_codes;
   std::vector<std::pair<uint64_t, uint64_t>> write_error_ranges;
+  std::vector<LogBound> log_bounded;
+
+  ScatterPrediction scatter;
 
   // row traffic, for counter checks
   uint64_t rows = 0;
@@ -179,6 +258,23 @@ struct JobPrediction {
   static JobPrediction aborted_unread(uint32_t seq);
   // check a completion record against this prediction; returns an empty string when it fits
   std::string check_record(const CompletionRecord& record) const;
+  // check the rows of a scatter-add job in memory once its record has the given status, leaving out the rows
+  // at the given addresses, which a later job has changed
+  std::string check_table(const MemoryView& memory, uint32_t status, const std::set<uint64_t>& skip = {}) const;
+};
+
+// rows left by predicted scatter-add jobs, read in place of the memory below them
+class OverlayMemory : public MemoryView {
+ public:
+  explicit OverlayMemory(const MemoryView& memory) : memory_(memory) {}
+
+  void read(uint64_t address, uint8_t* data, size_t size) const override;
+  void put(uint64_t address, const std::vector<uint8_t>& bytes);
+  void clear() { rows_.clear(); }
+
+ private:
+  const MemoryView& memory_;
+  std::map<uint64_t, std::vector<uint8_t>> rows_;
 };
 
 class Model {
@@ -192,13 +288,19 @@ class Model {
 
   JobPrediction predict(uint32_t seq, const JobDescriptor& descriptor) const;
 
+  // later predictions see the final rows of a scatter-add job until the overlay is cleared
+  void apply(const JobPrediction& prediction);
+  void clear_overlay() { memory_.clear(); }
+
   uint32_t validate(const JobDescriptor& descriptor, const TableDescriptor& table) const;
   uint32_t element(const TableDescriptor& table, const std::vector<uint8_t>& row, uint32_t e) const;
   bool read_fails(uint64_t address, uint64_t length, uint64_t beat_bytes) const;
   bool write_fails(uint64_t address, uint64_t length) const;
 
  private:
-  const MemoryView& memory_;
+  void predict_scatter(JobPrediction& prediction) const;
+
+  OverlayMemory memory_;
   std::array<TableDescriptor, 1024> tables_{};
   std::vector<ErrorRange> errors_;
 };
