@@ -22,6 +22,33 @@ uint32_t response_for(const std::vector<mk::ErrorRange>& errors, bool write, uin
 
 void fail(const std::string& message) { throw TestFailure{message}; }
 
+bool PendingWrites::add(uint64_t line, uint64_t mask) {
+  uint64_t& bytes = lines_[line];
+  const bool clear = (bytes & mask) == 0;
+  bytes |= mask;
+  return clear;
+}
+
+void PendingWrites::remove(uint64_t line, uint64_t mask) {
+  auto it = lines_.find(line);
+  if (it == lines_.end()) return;
+  it->second &= ~mask;
+  if (it->second == 0) lines_.erase(it);
+}
+
+uint64_t PendingWrites::mask(uint64_t line) const {
+  auto it = lines_.find(line);
+  return it == lines_.end() ? 0 : it->second;
+}
+
+void PendingWrites::poison(uint64_t address, uint8_t* data, size_t size) const {
+  if (lines_.empty()) return;
+  for (size_t i = 0; i < size; i++) {
+    const uint64_t byte = address + i;
+    if (mask(byte / 64) >> (byte % 64) & 1) data[i] = kPoison;
+  }
+}
+
 std::string format(const char* pattern, ...) {
   char buffer[1024];
   va_list arguments;
@@ -47,6 +74,13 @@ void ReadSubordinate::reset() {
   last_ar_stalled_ = false;
   hold_run_ = 0;
   rready_holds_allowed = false;
+  rvalid_new_ = false;
+}
+
+void ReadSubordinate::withdraw() {
+  if (!rvalid_new_) return;
+  rvalid = false;
+  rvalid_new_ = false;
 }
 
 void ReadSubordinate::clear_statistics() {
@@ -133,6 +167,7 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
     bursts_accepted++;
     if (outstanding_ > max_outstanding) max_outstanding = outstanding_;
     if (first_request_cycle == UINT64_MAX) first_request_cycle = cycle;
+    if (on_accept) on_accept(burst, cycle);
     if (on_request) on_request(burst, cycle);
   }
 
@@ -151,9 +186,11 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
   }
 
   arready = rng_.chance(knobs.ready_percent);
+  rvalid_new_ = false;
   if (rvalid && !r_fire) return;
   rvalid = false;
   choose_beat(cycle + 1);
+  rvalid_new_ = rvalid;
 }
 
 void ReadSubordinate::choose_beat(uint64_t cycle) {
@@ -178,6 +215,7 @@ void ReadSubordinate::choose_beat(uint64_t cycle) {
   const uint64_t address = burst.address + uint64_t(burst.sent) * rules_.beat_bytes;
   if (burst.data.empty()) memory_.read(address, rdata.data(), rules_.beat_bytes);
   else std::memcpy(rdata.data(), &burst.data[uint64_t(burst.sent) * rules_.beat_bytes], rules_.beat_bytes);
+  if (pending_writes && burst.data.empty()) pending_writes->poison(address, rdata.data(), rules_.beat_bytes);
   rvalid = true;
   rid = id;
   rlast = burst.sent + 1 == burst.beats;
@@ -275,6 +313,7 @@ void WriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const WriteB
 
   if (aw_fire) {
     check_request(aw);
+    if (on_address) on_address(aw, cycle);
     WriteBurst burst;
     burst.id = aw.id;
     burst.address = aw.address;
@@ -318,6 +357,164 @@ void WriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const WriteB
   }
 
   awready = rng_.chance(knobs.ready_percent);
+  wready = rng_.chance(knobs.ready_percent);
+  if (bvalid && !b_fire) return;
+  bvalid = false;
+  if (!rng_.chance(knobs.valid_percent)) return;
+  int candidates[16];
+  int count = 0;
+  for (int i = 0; i < 16; i++)
+    if (!responses_[i].empty() && responses_[i].front().ready_cycle <= cycle + 1) candidates[count++] = i;
+  if (count == 0) return;
+  const int id = candidates[rng_.range(0, count - 1)];
+  bvalid = true;
+  bid = id;
+  bresp = responses_[id].front().response;
+}
+
+RowWriteSubordinate::RowWriteSubordinate(std::string name, SparseMemory& memory,
+                                         const std::vector<mk::ErrorRange>& errors, PendingWrites& pending, Rng& rng)
+    : name_(std::move(name)), memory_(memory), errors_(errors), pending_(pending), rng_(rng) {}
+
+void RowWriteSubordinate::reset() {
+  open_.clear();
+  for (auto& queue : responses_) queue.clear();
+  responses_outstanding_ = 0;
+  awready = false;
+  wready = false;
+  bvalid = false;
+  bid = 0;
+  bresp = 0;
+  last_aw_stalled_ = false;
+  last_w_stalled_ = false;
+}
+
+void RowWriteSubordinate::clear_statistics() {
+  beats_accepted = 0;
+  bursts_accepted = 0;
+  first_request_cycle = UINT64_MAX;
+  last_data_cycle = 0;
+  max_outstanding = 0;
+}
+
+size_t RowWriteSubordinate::outstanding_in(uint64_t base, uint64_t size) const {
+  size_t count = 0;
+  auto inside = [&](const RowWriteBurst& burst) {
+    return burst.address < base + size && base < burst.address + 64ull * burst.beats;
+  };
+  for (const RowWriteBurst& burst : open_) count += inside(burst);
+  for (const auto& queue : responses_)
+    for (const RowWriteBurst& burst : queue) count += inside(burst);
+  return count;
+}
+
+void RowWriteSubordinate::check_request(const AddressChannel& aw) {
+  if (aw.burst != kBurstIncr) fail(format("%s: awburst %u is not INCR", name_.c_str(), aw.burst));
+  if (aw.size != 6) fail(format("%s: awsize %u, expected 6", name_.c_str(), aw.size));
+  if (aw.address % 64)
+    fail(format("%s: awaddr 0x%llx not aligned to 64 bytes", name_.c_str(), (unsigned long long)aw.address));
+  if (aw.len + 1 > 64) fail(format("%s: awlen %u above 64 beats", name_.c_str(), aw.len));
+  if ((aw.address % kBoundary) + 64ull * (aw.len + 1) > kBoundary)
+    fail(format("%s: burst at 0x%llx len %u crosses 4 KB", name_.c_str(), (unsigned long long)aw.address, aw.len));
+  if (aw.cache != kCacheModifiableBufferable) fail(format("%s: awcache %u", name_.c_str(), aw.cache));
+  if (aw.prot != 0) fail(format("%s: awprot %u", name_.c_str(), aw.prot));
+  if (aw.id > 15) fail(format("%s: awid %u", name_.c_str(), aw.id));
+}
+
+void RowWriteSubordinate::attach(RowWriteBurst& burst, const RowWriteBeat& beat) {
+  const uint32_t index = burst.received++;
+  std::memcpy(&burst.data[64ull * index], beat.data.data(), 64);
+  burst.strobes[index] = beat.strobe;
+  const bool should_be_last = burst.received == burst.beats;
+  if (beat.last != should_be_last)
+    fail(format("%s: wlast %d on beat %u of a %u-beat burst at 0x%llx", name_.c_str(), beat.last, index, burst.beats,
+                (unsigned long long)burst.address));
+  const uint64_t line = burst.address / 64 + index;
+  if (!pending_.add(line, beat.strobe))
+    fail(format("%s: write beat at 0x%llx strobes 0x%016llx, bytes already under an outstanding write (0x%016llx)",
+                name_.c_str(), (unsigned long long)(line * 64), (unsigned long long)beat.strobe,
+                (unsigned long long)(pending_.mask(line) & beat.strobe)));
+  if (on_beat) on_beat(burst, index);
+}
+
+void RowWriteSubordinate::finish(RowWriteBurst& burst, uint64_t cycle) {
+  burst.response = 0;
+  for (uint32_t beat = 0; beat < burst.beats; beat++) {
+    const uint64_t line_base = burst.address + 64ull * beat;
+    for (uint32_t lane = 0; lane < 64; lane++)
+      if (burst.strobes[beat] >> lane & 1) {
+        const uint32_t response = response_for(errors_, true, line_base + lane, 1);
+        if (response) burst.response = response;
+      }
+  }
+  if (on_data) on_data(burst);
+  if (burst.response == 0)
+    for (uint32_t beat = 0; beat < burst.beats; beat++) {
+      const uint64_t line_base = burst.address + 64ull * beat;
+      for (uint32_t lane = 0; lane < 64; lane++)
+        if (burst.strobes[beat] >> lane & 1) memory_.write(line_base + lane, &burst.data[64ull * beat + lane], 1);
+    }
+  burst.ready_cycle = cycle + 1 + rng_.range(knobs.latency_min, knobs.latency_max);
+  responses_[burst.id].push_back(std::move(burst));
+  responses_outstanding_++;
+}
+
+void RowWriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const RowWriteBeat& w, bool bready,
+                                uint64_t cycle) {
+  if (last_aw_stalled_ && (!aw.valid || !aw.same_payload(last_aw_)))
+    fail(format("%s: awvalid dropped or payload changed before awready", name_.c_str()));
+  if (last_w_stalled_ && (!wvalid || w.strobe != last_w_.strobe || w.last != last_w_.last ||
+                          std::memcmp(w.data.data(), last_w_.data.data(), 64) != 0))
+    fail(format("%s: wvalid dropped or payload changed before wready", name_.c_str()));
+
+  if (aw.valid && !last_aw_stalled_) aw_valid_since_ = cycle;
+  const bool aw_fire = aw.valid && awready;
+  const bool w_fire = wvalid && wready;
+  const bool b_fire = bvalid && bready;
+  last_aw_stalled_ = aw.valid && !awready;
+  last_aw_ = aw;
+  last_w_stalled_ = wvalid && !wready;
+  last_w_ = w;
+
+  // a burst's first beat may come in the cycle of its address handshake, never before
+  if (aw_fire) {
+    check_request(aw);
+    RowWriteBurst burst;
+    burst.id = aw.id;
+    burst.address = aw.address;
+    burst.beats = aw.len + 1;
+    burst.valid_cycle = aw_valid_since_;
+    burst.accept_cycle = cycle;
+    burst.data.assign(64ull * burst.beats, 0);
+    burst.strobes.assign(burst.beats, 0);
+    bursts_accepted++;
+    if (first_request_cycle == UINT64_MAX) first_request_cycle = cycle;
+    open_.push_back(std::move(burst));
+    if (on_address) on_address(open_.back(), cycle);
+  }
+
+  if (w_fire) {
+    if (open_.empty()) fail(format("%s: write beat before its burst's address handshake", name_.c_str()));
+    attach(open_.front(), w);
+    beats_accepted++;
+    last_data_cycle = cycle;
+  }
+
+  while (!open_.empty() && open_.front().received == open_.front().beats) {
+    finish(open_.front(), cycle);
+    open_.pop_front();
+  }
+  max_outstanding = std::max(max_outstanding, outstanding());
+
+  if (b_fire) {
+    RowWriteBurst& burst = responses_[bid].front();
+    for (uint32_t beat = 0; beat < burst.beats; beat++) pending_.remove(burst.address / 64 + beat, burst.strobes[beat]);
+    if (on_response) on_response(burst, cycle);
+    responses_[bid].pop_front();
+    responses_outstanding_--;
+  }
+
+  awready = rng_.chance(knobs.ready_percent) && !hold_address;
   wready = rng_.chance(knobs.ready_percent);
   if (bvalid && !b_fire) return;
   bvalid = false;

@@ -6,6 +6,7 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "memory.h"
@@ -84,6 +85,23 @@ struct ReadRules {
   uint32_t max_per_id = 16;
 };
 
+// strobed bytes of row writes between their W beat and their write response; reads see them as poison
+class PendingWrites {
+ public:
+  static constexpr uint8_t kPoison = 0xDE;
+
+  // false when a byte of the mask is already under another outstanding write
+  bool add(uint64_t line, uint64_t mask);
+  void remove(uint64_t line, uint64_t mask);
+  uint64_t mask(uint64_t line) const;
+  void poison(uint64_t address, uint8_t* data, size_t size) const;
+  bool empty() const { return lines_.empty(); }
+  void clear() { lines_.clear(); }
+
+ private:
+  std::unordered_map<uint64_t, uint64_t> lines_;
+};
+
 class ReadSubordinate {
  public:
   ReadSubordinate(std::string name, SparseMemory& memory, const std::vector<mk::ErrorRange>& errors,
@@ -106,6 +124,14 @@ class ReadSubordinate {
   size_t outstanding_in(uint64_t base, uint64_t size) const;
 
   std::function<void(const ReadBurst&, uint64_t cycle)> on_request;
+  // the environment's own check of every accepted burst, left alone by tests that take on_request
+  std::function<void(const ReadBurst&, uint64_t cycle)> on_accept;
+  const PendingWrites* pending_writes = nullptr;
+
+  // a beat chosen in the last clock() and not yet presented may be taken back for a write beat
+  bool presented_new() const { return rvalid && rvalid_new_; }
+  void withdraw();
+  bool serving() const { return rvalid && !rvalid_new_; }
 
   std::vector<DelayRange> delays;
   bool snapshot_at_request = false;
@@ -141,6 +167,7 @@ class ReadSubordinate {
   AddressChannel last_ar_;
   bool last_ar_stalled_ = false;
   uint64_t hold_run_ = 0;
+  bool rvalid_new_ = false;
 };
 
 struct WriteBurst {
@@ -181,6 +208,7 @@ class WriteSubordinate {
   void reset();
   size_t outstanding() const { return open_.size() + responses_outstanding_; }
 
+  std::function<void(const AddressChannel&, uint64_t cycle)> on_address;
   // called once every beat of a burst is in, before memory is updated
   std::function<void(WriteBurst&)> on_data;
   std::function<void(const WriteBurst&, uint64_t cycle)> on_response;
@@ -204,6 +232,85 @@ class WriteSubordinate {
   bool last_w_stalled_ = false;
   WriteBeat last_w_;
   bool holding_b_ = false;
+};
+
+struct RowWriteBeat {
+  std::array<uint8_t, 64> data{};
+  uint64_t strobe = 0;
+  bool last = false;
+};
+
+struct RowWriteBurst {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t beats = 0;
+  uint32_t received = 0;
+  uint64_t valid_cycle = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t ready_cycle = 0;
+  uint32_t response = 0;
+  std::vector<uint8_t> data;
+  std::vector<uint64_t> strobes;
+  // set by the environment, for the write-response bookkeeping
+  int64_t row = -1;
+  bool row_end = false;
+};
+
+// write channels of a row manager
+class RowWriteSubordinate {
+ public:
+  RowWriteSubordinate(std::string name, SparseMemory& memory, const std::vector<mk::ErrorRange>& errors,
+                      PendingWrites& pending, Rng& rng);
+
+  Knobs knobs;
+
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  uint32_t bid = 0;
+  uint32_t bresp = 0;
+
+  void clock(const AddressChannel& aw, bool wvalid, const RowWriteBeat& w, bool bready, uint64_t cycle);
+  void reset();
+  size_t outstanding() const { return open_.size() + responses_outstanding_; }
+  size_t outstanding_in(uint64_t base, uint64_t size) const;
+  // an accepted burst still waits for write data
+  bool wants_data() const { return !open_.empty(); }
+  void hold_wready() { wready = false; }
+  // awready stays low while set
+  bool hold_address = false;
+
+  // called at the address handshake, at each beat and once every beat is in (before memory is updated)
+  std::function<void(RowWriteBurst&, uint64_t cycle)> on_address;
+  std::function<void(RowWriteBurst&, uint32_t beat)> on_beat;
+  std::function<void(RowWriteBurst&)> on_data;
+  std::function<void(const RowWriteBurst&, uint64_t cycle)> on_response;
+
+  uint64_t beats_accepted = 0;
+  uint64_t bursts_accepted = 0;
+  uint64_t first_request_cycle = UINT64_MAX;
+  uint64_t last_data_cycle = 0;
+  size_t max_outstanding = 0;
+  void clear_statistics();
+
+ private:
+  void check_request(const AddressChannel& aw);
+  void attach(RowWriteBurst& burst, const RowWriteBeat& beat);
+  void finish(RowWriteBurst& burst, uint64_t cycle);
+
+  std::string name_;
+  SparseMemory& memory_;
+  const std::vector<mk::ErrorRange>& errors_;
+  PendingWrites& pending_;
+  Rng& rng_;
+  std::deque<RowWriteBurst> open_;
+  std::array<std::deque<RowWriteBurst>, 16> responses_;
+  size_t responses_outstanding_ = 0;
+  AddressChannel last_aw_;
+  bool last_aw_stalled_ = false;
+  uint64_t aw_valid_since_ = 0;
+  bool last_w_stalled_ = false;
+  RowWriteBeat last_w_;
 };
 
 }  // namespace tb

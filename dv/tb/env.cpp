@@ -35,7 +35,7 @@ bool source_allowed(uint32_t code, uint32_t source) {
     case mk::kLogRowRead:
       return source == mk::kSourcePort0 || source == mk::kSourcePort1;
     case mk::kLogOutputWrite:
-      return source == mk::kSourceWriter;
+      return source == mk::kSourceWriter || source == mk::kSourcePort0 || source == mk::kSourcePort1;
     default:
       return source == mk::kSourceJobEngine;
   }
@@ -48,6 +48,26 @@ Env::Env(Harness& harness) : h(harness), model(harness.memory) {
   h.control_write.on_response = [this](const WriteBurst& burst, uint64_t cycle) { on_write_response(burst, cycle); };
   h.control_read.on_request = [this](const ReadBurst& burst, uint64_t) { on_control_read(burst); };
   h.cycle_hooks.push_back([this] { consume_hook(); });
+  h.control_write.on_address = [this](const AddressChannel& aw, uint64_t) {
+    if (aw.id != 0) return;
+    const uint32_t seq = static_cast<uint32_t>(completion_addresses_++);
+    if (!is_scatter(seq) || !alternatives_.at(seq).front().scatter.active) return;
+    const size_t writes = h.row_write[0].outstanding() + h.row_write[1].outstanding();
+    const size_t reads = h.row[0].outstanding() + h.row[1].outstanding();
+    if (writes || reads || !split_rows_[0].empty() || !split_rows_[1].empty())
+      fail(format("completion of scatter-add job %u issued with %zu row writes and %zu row reads outstanding and %zu "
+                  "rows half written", seq, writes, reads, split_rows_[0].size() + split_rows_[1].size()));
+  };
+  for (int port = 0; port < 2; port++) {
+    h.row[port].on_accept = [this, port](const ReadBurst& burst, uint64_t) { on_row_read(port, burst); };
+    RowWriteSubordinate& write = h.row_write[port];
+    write.on_address = [this, port](RowWriteBurst& burst, uint64_t) { on_row_address(port, burst); };
+    write.on_beat = [this, port](RowWriteBurst& burst, uint32_t beat) { on_row_beat(port, burst, beat); };
+    write.on_data = [this, port](RowWriteBurst& burst) { on_row_data(port, burst); };
+    write.on_response = [this, port](const RowWriteBurst& burst, uint64_t cycle) {
+      on_row_response(port, burst, cycle);
+    };
+  }
   h.work_pending = [this] {
     if (halted || h.in_reset()) return false;
     if (records_.size() >= static_cast<size_t>(cq_head_) + cq_size()) return false;
@@ -127,6 +147,13 @@ void Env::reset_bookkeeping() {
   job_arrays_.clear();
   forbidden_reads_.clear();
   abort_ignored_.clear();
+  scatter_jobs_.clear();
+  completion_addresses_ = 0;
+  for (int port = 0; port < 2; port++) {
+    rows_writing_[port].clear();
+    split_rows_[port].clear();
+  }
+  model.clear_overlay();
 }
 
 void Env::enable_ring() {
@@ -245,7 +272,7 @@ mk::JobDescriptor Env::build_job(const JobSpec& spec) {
 
   mk::JobDescriptor d;
   d.control = mk::JobDescriptor::make_control(table.index, spec.pooling, spec.output_format, spec.index64,
-                                              spec.abort_rule, spec.irq);
+                                              spec.abort_rule, spec.irq, spec.scatter);
   d.bags = bags;
   d.tag = spec.tag ? spec.tag : static_cast<uint32_t>(h.rng.next() | 1);
 
@@ -289,6 +316,20 @@ mk::JobDescriptor Env::build_job(const JobSpec& spec) {
   const uint32_t vector_bytes = table.dim() * mk::output_element_bytes(spec.output_format);
   d.output_stride = static_cast<uint32_t>(round_up(vector_bytes, 4)) + spec.stride_extra;
   d.output_base = allocate(uint64_t(bags) * d.output_stride + 64, 64) + 4 * h.rng.range(0, 7);
+
+  // gradient vectors
+  if (spec.scatter)
+    for (uint32_t b = 0; b < bags; b++)
+      for (uint32_t e = 0; e < table.dim(); e++) {
+        const uint64_t address = d.gradient_address(b) + uint64_t(e) * mk::output_element_bytes(spec.output_format);
+        const uint32_t bits = value_bits(spec.output_format, spec.gradients);
+        if (spec.output_format == mk::kOutFp32) {
+          h.memory.write32(address, bits);
+        } else {
+          const uint8_t half[2] = {static_cast<uint8_t>(bits), static_cast<uint8_t>(bits >> 8)};
+          h.memory.write(address, half, 2);
+        }
+      }
   return d;
 }
 
@@ -319,7 +360,12 @@ uint32_t Env::post(const mk::JobDescriptor& descriptor) {
   const auto bytes = descriptor.encode();
   h.memory.write(sq_base_ + 64ull * (seq % sq_size()), bytes.data(), bytes.size());
   alternatives_[seq] = {model.predict(seq, descriptor)};
-  register_outputs(seq, descriptor);
+  if (descriptor.scatter()) {
+    model.apply(alternatives_[seq].front());
+    register_scatter(seq, alternatives_[seq].front());
+  } else {
+    register_outputs(seq, descriptor);
+  }
   // the positions named by the first and last offsets bound the index and weight arrays
   const uint32_t index_bytes = descriptor.index_bytes();
   const mk::JobPrediction& p = alternatives_[seq].front();
@@ -338,9 +384,10 @@ uint32_t Env::post(const mk::JobDescriptor& descriptor) {
   if (h.verbose) {
     std::string statuses;
     for (uint32_t status : p.statuses) statuses += std::string(statuses.empty() ? "" : "|") + mk::status_name(status);
-    printf("[%llu] post job %u: table %u format %u dim %u rows %llu pitch %u, %u bags, %llu indices, pooling %u "
+    printf("[%llu] post %s job %u: table %u format %u dim %u rows %llu pitch %u, %u bags, %llu indices, pooling %u "
            "output %u, %s indices, %s rule, expect %s\n",
-           (unsigned long long)h.cycle, seq, descriptor.table(), p.table.format(), p.table.dim(),
+           (unsigned long long)h.cycle, descriptor.scatter() ? "scatter-add" : "gather", seq, descriptor.table(),
+           p.table.format(), p.table.dim(),
            (unsigned long long)p.table.rows(), p.table.pitch(), descriptor.bags, (unsigned long long)p.rows,
            descriptor.pooling(), descriptor.output_format(), descriptor.index64() ? "64-bit" : "32-bit",
            descriptor.abort_rule() ? "abort" : "zero", statuses.c_str());
@@ -471,6 +518,12 @@ void Env::on_write_data(WriteBurst& burst) {
     const mk::CompletionRecord record = mk::CompletionRecord::decode(burst.data.data());
     if (writes_pending_[record.seq] != 0)
       fail(format("completion of job %u written before its output writes were acknowledged", record.seq));
+    if (is_scatter(record.seq)) {
+      if (burst.valid_cycle <= last_row_response_cycle_)
+        fail(format("completion of scatter-add job %u issued in cycle %llu, not after the last row write response "
+                    "in cycle %llu", record.seq, (unsigned long long)burst.valid_cycle,
+                    (unsigned long long)last_row_response_cycle_));
+    }
     if (h.verbose) printf("[%llu] completion %s\n", (unsigned long long)h.cycle, record.text().c_str());
     if (burst.response != 0) {
       failed_record_writes++;
@@ -682,6 +735,7 @@ void Env::check_log(const LogContents& log) {
   std::vector<mk::LogEntry> required;
   std::map<uint32_t, uint32_t> cause_code;
   std::map<std::pair<uint32_t, uint32_t>, uint32_t> seen;
+  std::map<std::pair<uint32_t, size_t>, uint32_t> bounded;
   for (size_t k = checked_records_; k < records_.size(); k++) {
     const mk::CompletionRecord& record = records_[k];
     const mk::JobPrediction* p = chosen_.at(record.seq);
@@ -709,6 +763,17 @@ void Env::check_log(const LogContents& log) {
       continue;
     }
     auto chosen = chosen_.find(entry.seq);
+    if (chosen != chosen_.end()) {
+      const auto& bounds = chosen->second->log_bounded;
+      auto bound = std::find_if(bounds.begin(), bounds.end(), [&](const mk::LogBound& b) {
+        return b.entry.code == entry.code && b.entry.detail == entry.detail && b.entry.source == entry.source;
+      });
+      if (bound != bounds.end()) {
+        bounded[{entry.seq, bound - bounds.begin()}]++;
+        seen[{entry.seq, entry.code}]++;
+        continue;
+      }
+    }
     if (chosen != chosen_.end() && chosen->second->log_optional_codes.count(entry.code)) {
       if (entry.code == mk::kLogOutputWrite) {
         bool inside = false;
@@ -735,6 +800,16 @@ void Env::check_log(const LogContents& log) {
     return;
   }
   if (!required.empty()) fail("missing error log entry: " + required.front().text());
+  for (size_t k = checked_records_; k < records_.size(); k++) {
+    const mk::JobPrediction* p = chosen_.at(records_[k].seq);
+    for (size_t i = 0; i < p->log_bounded.size(); i++) {
+      const mk::LogBound& bound = p->log_bounded[i];
+      const uint32_t count = bounded[{records_[k].seq, i}];
+      if (count < bound.min || count > bound.max)
+        fail(format("%u log entries like %s, expected %u to %u", count, bound.entry.text().c_str(), bound.min,
+                    bound.max));
+    }
+  }
   for (const auto& [seq, code] : cause_code)
     if (!seen[{seq, code}]) fail(format("job %u: no error log entry with code %u for its status", seq, code));
 }
@@ -797,6 +872,10 @@ void Env::clear_counters() {
   write(reg::kCountClear, 1);
   h.row[0].clear_statistics();
   h.row[1].clear_statistics();
+  h.row_write[0].clear_statistics();
+  h.row_write[1].clear_statistics();
+  h.clear_activity();
+  scatter_traffic[0] = scatter_traffic[1] = ScatterTraffic();
 }
 
 void Env::check_count_bytes(const char* when) {
@@ -827,6 +906,7 @@ void Env::check_all(bool check_log_contents) {
         }
     chosen_[record.seq] = p;
     if (written) check_outputs(*p);
+    if (is_scatter(record.seq)) check_scatter_job(*p, code);
     if (code == mk::kStatusInvalid)
       for (const auto* regions : {&outputs_, &overlay_})
         for (const auto& [base, region] : *regions)
@@ -844,6 +924,296 @@ void Env::check_all(bool check_log_contents) {
   check_irq_and_clear(check_log_contents);
   check_idle_registers();
   checked_records_ = records_.size();
+
+  // memory holds the rows the overlay predicted once no scatter-add job is left unchecked
+  bool pending_scatter = false;
+  for (const auto& [seq, job] : scatter_jobs_) pending_scatter |= seq >= checked_records_;
+  if (!pending_scatter) model.clear_overlay();
+}
+
+namespace {
+
+constexpr uint64_t kPage = 4096;
+
+// a row or vector splits into at most two parts at a 4 KB boundary
+struct Part {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  bool second = false;
+
+  uint64_t first_line() const { return start & ~63ull; }
+  uint64_t line_end() const { return (end + 63) & ~63ull; }
+};
+
+std::vector<Part> parts_of(uint64_t address, uint64_t bytes) {
+  const uint64_t page_end = (address / kPage + 1) * kPage;
+  if (address + bytes <= page_end) return {{address, address + bytes, false}};
+  return {{address, page_end, false}, {page_end, address + bytes, true}};
+}
+
+}  // namespace
+
+void Env::register_scatter(uint32_t seq, const mk::JobPrediction& prediction) {
+  ScatterJob& job = scatter_jobs_[seq];
+  const mk::ScatterPrediction& s = prediction.scatter;
+  if (!s.active) return;
+  for (size_t i = 0; i < s.rows.size(); i++)
+    for (const Part& part : parts_of(s.rows[i].address, s.row_bytes)) job.row_parts[part.first_line()].push_back(i);
+  for (size_t i = 0; i < s.gradients.size(); i++)
+    for (const Part& part : parts_of(s.gradients[i].address, s.gradients[i].bytes))
+      job.gradient_parts[part.first_line()].push_back(i);
+}
+
+// Row writes belong to the first scatter-add job whose record address is not yet out, because such
+// a job runs alone. Its reads are told from those of an earlier job only once every earlier record
+// address is out.
+const mk::JobPrediction* Env::running_scatter(ScatterJob** job, bool writing) {
+  for (uint32_t seq = static_cast<uint32_t>(completion_addresses_); seq < rung_; seq++) {
+    auto it = scatter_jobs_.find(seq);
+    if (it == scatter_jobs_.end()) continue;
+    const mk::JobPrediction& p = alternatives_.at(seq).front();
+    if (!p.scatter.active) continue;
+    if (!writing && seq != completion_addresses_) return nullptr;
+    if (job) *job = &it->second;
+    return &p;
+  }
+  return nullptr;
+}
+
+void Env::on_row_read(int port, const ReadBurst& burst) {
+  ScatterJob* job = nullptr;
+  const mk::JobPrediction* p = running_scatter(&job);
+  if (!p) return;
+  const mk::ScatterPrediction& s = p->scatter;
+  const uint64_t end = burst.address + 64ull * burst.beats;
+  job->read_beats += burst.beats;
+  scatter_traffic[port].read_beats += burst.beats;
+  for (uint64_t line = burst.address / 64; line < end / 64; line++)
+    if (h.pending_writes.mask(line)) {
+      scatter_traffic[port].shared_beat_reads++;
+      break;
+    }
+
+  // gradient vectors of bags with an index in this port, each read once
+  auto gradients = job->gradient_parts.find(burst.address);
+  if (gradients != job->gradient_parts.end()) {
+    uint32_t allowed = 0;
+    bool first_part = false;
+    for (size_t i : gradients->second) {
+      const mk::ScatterGradient& g = s.gradients[i];
+      for (const Part& part : parts_of(g.address, g.bytes))
+        if (part.first_line() == burst.address && part.line_end() == end && (g.ports >> port & 1)) {
+          allowed++;
+          first_part |= !part.second;
+        }
+    }
+    if (allowed) {
+      if (++job->gradient_reads[port][{burst.address, burst.beats}] > allowed)
+        fail(format("row manager %d read the gradient beats at 0x%llx more than once a bag", port,
+                    (unsigned long long)burst.address));
+      if (first_part) scatter_traffic[port].gradient_reads++;
+      return;
+    }
+  }
+
+  // rows of this port whose beats the burst reads exactly
+  auto rows = job->row_parts.find(burst.address);
+  std::vector<const mk::ScatterRow*> candidates;
+  bool first_part = false;
+  if (rows != job->row_parts.end())
+    for (size_t i : rows->second) {
+      const mk::ScatterRow& row = s.rows[i];
+      if (row.port != static_cast<uint32_t>(port)) continue;
+      for (const Part& part : parts_of(row.address, s.row_bytes))
+        if (part.first_line() == burst.address && part.line_end() == end) {
+          candidates.push_back(&row);
+          first_part |= !part.second;
+        }
+    }
+  if (candidates.empty())
+    fail(format("row manager %d read %u beats at 0x%llx, neither a row of this port nor a gradient vector of "
+                "scatter-add job %u", port, burst.beats, (unsigned long long)burst.address, p->seq));
+  if (first_part) scatter_traffic[port].row_reads++;
+
+  // rows sharing the beats may be under a write, the read's own row may not
+  for (const mk::ScatterRow* row : candidates)
+    if (!rows_writing_[port].count(row->index)) return;
+  fail(format("row manager %d read row %llu at 0x%llx while its write is outstanding", port,
+              (unsigned long long)candidates.front()->index, (unsigned long long)candidates.front()->address));
+}
+
+void Env::on_row_address(int port, RowWriteBurst& burst) {
+  ScatterJob* job = nullptr;
+  const mk::JobPrediction* p = running_scatter(&job, true);
+  if (!p)
+    fail(format("row manager %d write at 0x%llx with no scatter-add job running", port,
+                (unsigned long long)burst.address));
+  scatter_traffic[port].write_bursts++;
+  const uint64_t end = burst.address + 64ull * burst.beats;
+  auto rows = job->row_parts.find(burst.address);
+  if (rows == job->row_parts.end()) return;
+  const mk::ScatterRow* only = nullptr;
+  int count = 0;
+  for (size_t i : rows->second) {
+    const mk::ScatterRow& row = p->scatter.rows[i];
+    if (row.port != static_cast<uint32_t>(port)) continue;
+    for (const Part& part : parts_of(row.address, p->scatter.row_bytes))
+      if (part.first_line() == burst.address && part.line_end() == end) {
+        only = &row;
+        count++;
+      }
+  }
+  if (count == 1) {
+    burst.row = static_cast<int64_t>(only->index);
+    rows_writing_[port][only->index]++;
+  }
+}
+
+void Env::on_row_beat(int port, RowWriteBurst& burst, uint32_t beat) {
+  if (beat != 0 || burst.row >= 0) return;
+  const mk::JobPrediction* p = running_scatter(nullptr, true);
+  if (!p) fail(format("row manager %d write beat with no scatter-add job running", port));
+  if (!burst.strobes[0])
+    fail(format("row manager %d: first write beat at 0x%llx has no strobe", port, (unsigned long long)burst.address));
+  const uint64_t first = burst.address + __builtin_ctzll(burst.strobes[0]);
+  const mk::ScatterRow* row = p->scatter.row_containing(first);
+  if (!row)
+    fail(format("row manager %d wrote byte 0x%llx, outside every row of scatter-add job %u", port,
+                (unsigned long long)first, p->seq));
+  burst.row = static_cast<int64_t>(row->index);
+  rows_writing_[port][row->index]++;
+}
+
+void Env::on_row_data(int port, RowWriteBurst& burst) {
+  const mk::JobPrediction* running = running_scatter(nullptr, true);
+  if (!running) fail(format("row manager %d write outside a scatter-add job", port));
+  const mk::JobPrediction& p = *running;
+  const uint32_t seq = p.seq;
+  const mk::ScatterPrediction& s = p.scatter;
+
+  // strobes cover one contiguous run of bytes
+  uint64_t first = UINT64_MAX;
+  uint64_t last = 0;
+  uint64_t strobed = 0;
+  for (uint32_t beat = 0; beat < burst.beats; beat++)
+    for (uint32_t lane = 0; lane < 64; lane++)
+      if (burst.strobes[beat] >> lane & 1) {
+        const uint64_t address = burst.address + 64ull * beat + lane;
+        first = std::min(first, address);
+        last = std::max(last, address);
+        strobed++;
+      }
+  if (!strobed || last - first + 1 != strobed)
+    fail(format("row manager %d: burst at 0x%llx of %u beats strobes %llu bytes that are not one run", port,
+                (unsigned long long)burst.address, burst.beats, (unsigned long long)strobed));
+
+  // the run is one part of one row of this port, in exactly the beats that hold it
+  const mk::ScatterRow* row = s.row_containing(first);
+  if (!row) fail(format("row manager %d wrote byte 0x%llx, outside every row of job %u", port, (unsigned long long)first,
+                        seq));
+  const std::vector<Part> parts = parts_of(row->address, s.row_bytes);
+  const Part* part = nullptr;
+  for (const Part& candidate : parts)
+    if (candidate.start == first) part = &candidate;
+  if (!part || part->end != last + 1 || part->first_line() != burst.address ||
+      part->line_end() != burst.address + 64ull * burst.beats)
+    fail(format("row manager %d: burst at 0x%llx len %u strobes 0x%llx..0x%llx, not a whole part of row %llu at "
+                "0x%llx (%u bytes)", port, (unsigned long long)burst.address, burst.beats - 1,
+                (unsigned long long)first, (unsigned long long)last, (unsigned long long)row->index,
+                (unsigned long long)row->address, s.row_bytes));
+  if (row->port != static_cast<uint32_t>(port))
+    fail(format("row %llu written on row manager %d, its port is %u", (unsigned long long)row->index, port, row->port));
+  if (!row->may_write())
+    fail(format("row %llu written although none of its occurrences updates it", (unsigned long long)row->index));
+  if (burst.row != static_cast<int64_t>(row->index))
+    fail(format("row manager %d: burst at 0x%llx taken for row %lld but strobes row %llu", port,
+                (unsigned long long)burst.address, (long long)burst.row, (unsigned long long)row->index));
+
+  // both bursts of a row on one ID, and no new row after an abort
+  if (!part->second) {
+    if (split_rows_[port].count(row->index))
+      fail(format("row %llu: a new write started before the second burst of the last one", (unsigned long long)row->index));
+    if (parts.size() == 2) split_rows_[port][row->index] = burst.id;
+    auto abort = abort_cycle_.find(seq);
+    if (abort != abort_cycle_.end() && burst.valid_cycle > abort->second)
+      fail(format("row %llu of job %u: write issued in cycle %llu after the abort in cycle %llu",
+                  (unsigned long long)row->index, seq, (unsigned long long)burst.valid_cycle,
+                  (unsigned long long)abort->second));
+  } else {
+    auto split = split_rows_[port].find(row->index);
+    if (split == split_rows_[port].end())
+      fail(format("row %llu: second burst with no first burst before it", (unsigned long long)row->index));
+    if (split->second != burst.id)
+      fail(format("row %llu: bursts on IDs %u and %u", (unsigned long long)row->index, split->second, burst.id));
+    split_rows_[port].erase(split);
+  }
+  burst.row_end = part->end == row->address + s.row_bytes;
+
+  size_t writing = rows_writing_[port].size();
+  if (writing > 64) fail(format("row manager %d has %zu rows with writes outstanding", port, writing));
+  scatter_traffic[port].most_rows_writing = std::max(scatter_traffic[port].most_rows_writing, writing);
+}
+
+void Env::on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle) {
+  last_row_response_cycle_ = cycle;
+  if (burst.row < 0) return;
+  auto it = rows_writing_[port].find(static_cast<uint64_t>(burst.row));
+  if (it != rows_writing_[port].end() && --it->second == 0) rows_writing_[port].erase(it);
+  if (!burst.row_end) return;
+  scatter_traffic[port].rows_written++;
+  ScatterJob* job = nullptr;
+  if (running_scatter(&job, true)) job->rows_written++;
+}
+
+void Env::check_scatter_job(const mk::JobPrediction& p, uint32_t status) {
+  // a row that a later scatter-add job of this phase updated again is checked through that job
+  std::set<uint64_t> updated_later;
+  for (size_t k = p.seq + 1; k < records_.size(); k++)
+    if (is_scatter(static_cast<uint32_t>(k)))
+      for (const mk::ScatterRow& row : alternatives_.at(static_cast<uint32_t>(k)).front().scatter.rows)
+        if (!row.updates.empty() || row.write_error) updated_later.insert(row.address);
+
+  const bool final = !p.scatter.any_prefix && (status == mk::kStatusOk || status == mk::kStatusOkFlagged ||
+                                               status == mk::kStatusWriteError);
+  std::string rows;
+  int wrong = 0;
+  std::vector<uint8_t> bytes(p.scatter.row_bytes);
+  for (const mk::ScatterRow& row : p.scatter.rows) {
+    if (row.write_error || updated_later.count(row.address)) continue;
+    h.memory.read(row.address, bytes.data(), bytes.size());
+    const size_t n = row.updates.size();
+    if (final ? row.holds(bytes.data(), n) : row.prefix_of(bytes.data()) >= 0)
+      continue;
+    if (wrong++ >= 6) continue;
+    rows += format(" %llu at 0x%llx holds prefix %d of %zu;", (unsigned long long)row.index,
+                   (unsigned long long)row.address, row.prefix_of(bytes.data()), n);
+    if (h.verbose)
+      for (uint32_t i = 0; i < std::min<uint32_t>(16, p.scatter.row_bytes); i += 4) {
+        auto word = [](const uint8_t* b) { return b[0] | b[1] << 8 | b[2] << 16 | uint32_t(b[3]) << 24; };
+        printf("row %llu bytes %u..%u: prefixes", (unsigned long long)row.index, i, i + 3);
+        for (const auto& value : row.values) printf(" %08x", word(&value[i]));
+        printf(", seen %08x\n", word(&bytes[i]));
+      }
+  }
+  if (wrong)
+    fail(format("scatter-add job %u (%s): %d rows hold %s (-1 is none):%s", p.seq, mk::status_name(status), wrong,
+                final ? "a value other than their final one" : "no prefix of their updates", rows.c_str()));
+  const ScatterJob& job = scatter_jobs_.at(p.seq);
+  if (!p.scatter.active || mk::JobPrediction::is_abort_status(status) || p.scatter.any_prefix) return;
+  if (job.rows_written < p.scatter.rows_written_min || job.rows_written > p.scatter.rows_written_max)
+    fail(format("scatter-add job %u wrote %llu rows, expected %llu to %llu", p.seq,
+                (unsigned long long)job.rows_written, (unsigned long long)p.scatter.rows_written_min,
+                (unsigned long long)p.scatter.rows_written_max));
+  if (job.read_beats < p.scatter.read_beats_min || job.read_beats > p.scatter.read_beats_max)
+    fail(format("scatter-add job %u read %llu beats, expected %llu to %llu", p.seq, (unsigned long long)job.read_beats,
+                (unsigned long long)p.scatter.read_beats_min, (unsigned long long)p.scatter.read_beats_max));
+}
+
+void Env::check_rows_written(const char* when) {
+  const uint64_t counted = read_counter(reg::kCountRowsWritten);
+  if (counted != rows_written())
+    fail(format("%s: COUNT_ROWS_WRITTEN %llu, expected %llu rows whose last write response arrived", when,
+                (unsigned long long)counted, (unsigned long long)rows_written()));
 }
 
 }  // namespace tb

@@ -41,6 +41,7 @@ constexpr uint32_t kCountHits = 0x0098;
 constexpr uint32_t kCountCoalesced = 0x00A0;
 constexpr uint32_t kCountStalls = 0x00A8;
 constexpr uint32_t kCountClear = 0x00B0;
+constexpr uint32_t kCountRowsWritten = 0x00B8;
 constexpr uint32_t kCacheControl = 0x00C0;
 constexpr uint32_t kCacheStatus = 0x00C4;
 constexpr uint32_t kCacheInvalidate = 0x00C8;
@@ -96,6 +97,21 @@ struct JobSpec {
   uint32_t stride_extra = 0;
   uint64_t first_position = 0;
   uint32_t tag = 0;
+  // scatter-add: the output base, stride and format name the gradient array
+  bool scatter = false;
+  Values gradients = Values::kSmall;
+};
+
+// scatter-add traffic at one row manager
+struct ScatterTraffic {
+  uint64_t row_reads = 0;
+  uint64_t gradient_reads = 0;
+  uint64_t read_beats = 0;
+  uint64_t write_bursts = 0;
+  uint64_t rows_written = 0;
+  size_t most_rows_writing = 0;
+  // reads of beats that hold bytes of another row under an outstanding write
+  uint64_t shared_beat_reads = 0;
 };
 
 struct AbortResult {
@@ -166,6 +182,12 @@ class Env {
   void check_irq_and_clear(bool check_log_bit);
   void check_idle_registers();
   uint64_t row_beats_returned() const { return h.row[0].beats_returned + h.row[1].beats_returned; }
+
+  // scatter-add
+  ScatterTraffic scatter_traffic[2];
+  uint64_t rows_written() const { return scatter_traffic[0].rows_written + scatter_traffic[1].rows_written; }
+  void check_rows_written(const char* when);
+  bool is_scatter(uint32_t seq) const { return scatter_jobs_.count(seq) != 0; }
   uint64_t row_error_beats() const { return h.row[0].error_beats + h.row[1].error_beats; }
 
   // counters, cleared together with the row port statistics while no row read is outstanding
@@ -201,6 +223,23 @@ class Env {
     std::vector<uint8_t> writes;
   };
 
+  // row parts of a scatter-add job, keyed by the address of their first beat
+  struct ScatterJob {
+    std::map<uint64_t, std::vector<size_t>> row_parts;
+    std::map<uint64_t, std::vector<size_t>> gradient_parts;
+    std::map<std::pair<uint64_t, uint32_t>, uint32_t> gradient_reads[2];
+    uint64_t read_beats = 0;
+    uint64_t rows_written = 0;
+  };
+
+  const mk::JobPrediction* running_scatter(ScatterJob** job = nullptr, bool writing = false);
+  void register_scatter(uint32_t seq, const mk::JobPrediction& prediction);
+  void on_row_read(int port, const ReadBurst& burst);
+  void on_row_address(int port, RowWriteBurst& burst);
+  void on_row_beat(int port, RowWriteBurst& burst, uint32_t beat);
+  void on_row_data(int port, RowWriteBurst& burst);
+  void on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle);
+  void check_scatter_job(const mk::JobPrediction& prediction, uint32_t status);
   void on_write_data(WriteBurst& burst);
   void on_write_response(const WriteBurst& burst, uint64_t cycle);
   void on_control_read(const ReadBurst& burst);
@@ -241,6 +280,13 @@ class Env {
   std::map<uint32_t, std::vector<std::pair<uint64_t, uint64_t>>> job_arrays_;
   std::vector<std::pair<uint64_t, uint64_t>> forbidden_reads_;
   std::set<uint32_t> abort_ignored_;
+
+  std::map<uint32_t, ScatterJob> scatter_jobs_;
+  // completion addresses accepted; the job whose record address is in reads and writes no more rows
+  size_t completion_addresses_ = 0;
+  std::map<uint64_t, int> rows_writing_[2];
+  std::map<uint64_t, uint32_t> split_rows_[2];
+  uint64_t last_row_response_cycle_ = 0;
 };
 
 }  // namespace tb

@@ -113,7 +113,12 @@ Harness::Harness(const Options& options_in, int argc, char** argv)
           ReadSubordinate("row manager 1", memory, errors, row_rules(), rng)},
       control_read("control manager read", memory, errors, control_rules(), rng),
       control_write("control manager write", memory, errors, rng),
+      write_rng(options_in.seed * 0xD1B54A32D192ED03ull + 29),
+      row_write{RowWriteSubordinate("row manager 0 write", memory, errors, pending_writes, write_rng),
+                RowWriteSubordinate("row manager 1 write", memory, errors, pending_writes, write_rng)},
       context_(new VerilatedContext) {
+  row[0].pending_writes = row[1].pending_writes = &pending_writes;
+  shared_bandwidth = options_in.has("shared");
   context_->randReset(2);
   context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
   context_->commandArgs(argc, argv);
@@ -166,6 +171,11 @@ void Harness::set_knobs(const Knobs& base) {
   if (options.has("ready")) knobs.ready_percent = static_cast<uint32_t>(options.number("ready", 100));
   if (options.has("valid")) knobs.valid_percent = static_cast<uint32_t>(options.number("valid", 100));
   row[0].knobs = row[1].knobs = control_read.knobs = control_write.knobs = knobs;
+  row_write[0].knobs = row_write[1].knobs = knobs;
+}
+
+void Harness::clear_activity() {
+  for (auto& port : activity) port = PortActivity();
 }
 
 void Harness::drive_inputs() {
@@ -194,6 +204,17 @@ void Harness::drive_inputs() {
   t.m1_rresp = row[1].rresp;
   t.m1_rlast = row[1].rlast;
   load_wide(t.m1_rdata, row[1].rdata.data());
+
+  t.m0_awready = row_write[0].awready;
+  t.m0_wready = row_write[0].wready;
+  t.m0_bvalid = row_write[0].bvalid;
+  t.m0_bid = row_write[0].bid;
+  t.m0_bresp = row_write[0].bresp;
+  t.m1_awready = row_write[1].awready;
+  t.m1_wready = row_write[1].wready;
+  t.m1_bvalid = row_write[1].bvalid;
+  t.m1_bid = row_write[1].bid;
+  t.m1_bresp = row_write[1].bresp;
 
   t.mc_arready = control_read.arready;
   t.mc_rvalid = control_read.rvalid;
@@ -230,6 +251,20 @@ void Harness::sample_and_check() {
                t.mc_arprot);
   read_address(aw_, t.mc_awvalid, t.mc_awid, t.mc_awaddr, t.mc_awlen, t.mc_awsize, t.mc_awburst, t.mc_awcache,
                t.mc_awprot);
+  read_address(row_aw_[0], t.m0_awvalid, t.m0_awid, t.m0_awaddr, t.m0_awlen, t.m0_awsize, t.m0_awburst,
+               t.m0_awcache, t.m0_awprot);
+  read_address(row_aw_[1], t.m1_awvalid, t.m1_awid, t.m1_awaddr, t.m1_awlen, t.m1_awsize, t.m1_awburst,
+               t.m1_awcache, t.m1_awprot);
+  row_wvalid_[0] = t.m0_wvalid;
+  row_wvalid_[1] = t.m1_wvalid;
+  store_wide(t.m0_wdata, row_w_[0].data.data());
+  store_wide(t.m1_wdata, row_w_[1].data.data());
+  row_w_[0].strobe = t.m0_wstrb;
+  row_w_[1].strobe = t.m1_wstrb;
+  row_w_[0].last = t.m0_wlast;
+  row_w_[1].last = t.m1_wlast;
+  row_bready_[0] = t.m0_bready;
+  row_bready_[1] = t.m1_bready;
   rready_[0] = t.m0_rready;
   rready_[1] = t.m1_rready;
   rready_[2] = t.mc_rready;
@@ -255,7 +290,13 @@ void Harness::sample_and_check() {
                        (row[1].rvalid && rready_[1]) || (control_read.rvalid && rready_[2]) ||
                        (aw_.valid && control_write.awready) || (wvalid_ && control_write.wready) ||
                        (control_write.bvalid && bready_);
-    if (fired) last_progress_cycle = cycle;
+    bool row_write_fired = false;
+    for (int port = 0; port < 2; port++) {
+      if (!row_bready_[port]) fail(format("m%d_bready low out of reset", port));
+      row_write_fired |= (row_aw_[port].valid && row_write[port].awready) ||
+                         (row_wvalid_[port] && row_write[port].wready) || row_write[port].bvalid;
+    }
+    if (fired || row_write_fired) last_progress_cycle = cycle;
   }
   if (irq_ && !previous_irq_) irq_rises++;
   previous_irq_ = irq_;
@@ -266,8 +307,9 @@ void Harness::sample_and_check() {
 void Harness::check_reset_outputs() {
   // the first cycle of the power-on reset still shows the random initial state
   if (power_on_reset_ && reset_cycles_ == 0) return;
-  const bool valid = ar_[0].valid || ar_[1].valid || ar_[2].valid || aw_.valid || wvalid_;
-  const bool ready = rready_[0] || rready_[1] || rready_[2] || bready_;
+  const bool valid = ar_[0].valid || ar_[1].valid || ar_[2].valid || aw_.valid || wvalid_ || row_aw_[0].valid ||
+                     row_aw_[1].valid || row_wvalid_[0] || row_wvalid_[1];
+  const bool ready = rready_[0] || rready_[1] || rready_[2] || bready_ || row_bready_[0] || row_bready_[1];
   if (valid) fail(format("an AXI valid output is high in reset cycle %llu", (unsigned long long)reset_cycles_));
   if (ready) fail(format("an AXI ready output is high in reset cycle %llu", (unsigned long long)reset_cycles_));
   if (pready_) fail(format("pready is high in reset cycle %llu", (unsigned long long)reset_cycles_));
@@ -308,12 +350,20 @@ void Harness::step() {
     row[1].reset();
     control_read.reset();
     control_write.reset();
+    row_write[0].reset();
+    row_write[1].reset();
+    pending_writes.clear();
     reset_cycles_++;
   } else {
+    for (int port = 0; port < 2; port++) count_activity(port);
     row[0].clock(ar_[0], rready_[0], cycle);
     row[1].clock(ar_[1], rready_[1], cycle);
     control_read.clock(ar_[2], rready_[2], cycle);
     control_write.clock(aw_, wvalid_, w_, bready_, cycle);
+    for (int port = 0; port < 2; port++) {
+      row_write[port].clock(row_aw_[port], row_wvalid_[port], row_w_[port], row_bready_[port], cycle);
+      if (shared_bandwidth) share_bandwidth(port);
+    }
   }
 
   if (apb_state_ == ApbState::kSetup) {
@@ -336,11 +386,46 @@ void Harness::step() {
   if (!work_pending || !work_pending()) last_progress_cycle = cycle;
   if (cycle - last_progress_cycle > watchdog_cycles)
     fail(format("watchdog: no AXI transfer for %llu cycles with work pending (row bursts %llu and %llu, %zu and %zu "
-                "outstanding, control reads %llu with %zu outstanding, %zu writes outstanding)",
+                "outstanding, row writes %zu and %zu outstanding, control reads %llu with %zu outstanding, %zu writes "
+                "outstanding)",
                 (unsigned long long)watchdog_cycles, (unsigned long long)row[0].bursts_accepted,
                 (unsigned long long)row[1].bursts_accepted, row[0].outstanding(), row[1].outstanding(),
+                row_write[0].outstanding(), row_write[1].outstanding(),
                 (unsigned long long)control_read.bursts_accepted, control_read.outstanding(),
                 control_write.outstanding()));
+}
+
+void Harness::count_activity(int port) {
+  PortActivity& a = activity[port];
+  const bool read_request = ar_[port].valid && row[port].arready;
+  const bool write_request = row_aw_[port].valid && row_write[port].awready;
+  const bool read_beat = row[port].rvalid && rready_[port];
+  const bool write_beat = row_wvalid_[port] && row_write[port].wready;
+  if ((read_request || write_request) && a.first_request_cycle == UINT64_MAX) a.first_request_cycle = cycle;
+  if (read_beat || write_beat) {
+    a.data_cycles++;
+    a.last_data_cycle = cycle;
+  }
+  a.read_beats += read_beat;
+  a.write_beats += write_beat;
+}
+
+// A read beat already presented must stay, so wready waits for it. A new read beat and a waiting
+// write take turns.
+void Harness::share_bandwidth(int port) {
+  ReadSubordinate& read = row[port];
+  RowWriteSubordinate& write = row_write[port];
+  if (read.serving()) {
+    write.hold_wready();
+    return;
+  }
+  if (read.presented_new() && write.wready && write.wants_data()) {
+    if (write_turn_[port]) read.withdraw();
+    else write.hold_wready();
+    write_turn_[port] = !write_turn_[port];
+    return;
+  }
+  if (read.presented_new()) write.hold_wready();
 }
 
 void Harness::run(uint64_t cycles) {

@@ -60,7 +60,29 @@ class Harness {
   ReadSubordinate row[2];
   ReadSubordinate control_read;
   WriteSubordinate control_write;
+  PendingWrites pending_writes;
+  // row writes draw from their own stream, so that gather tests see the timing they always had
+  Rng write_rng;
+  RowWriteSubordinate row_write[2];
   uint64_t cycle = 0;
+
+  // each row manager moves at most one data beat a cycle, read or write
+  bool shared_bandwidth = false;
+
+  // cycles with a read or a write data beat, from the first address handshake to the last data beat
+  struct PortActivity {
+    uint64_t first_request_cycle = UINT64_MAX;
+    uint64_t last_data_cycle = 0;
+    uint64_t data_cycles = 0;
+    uint64_t read_beats = 0;
+    uint64_t write_beats = 0;
+    double fraction() const {
+      if (first_request_cycle == UINT64_MAX || last_data_cycle < first_request_cycle) return 0.0;
+      return double(data_cycles) / double(last_data_cycle - first_request_cycle + 1);
+    }
+  };
+  PortActivity activity[2];
+  void clear_activity();
   bool verbose = false;
 
   // one clock cycle with every model running
@@ -124,6 +146,8 @@ class Harness {
   void sample_and_check();
   void check_reset_outputs();
   void check_qchannel();
+  void share_bandwidth(int port);
+  void count_activity(int port);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmk_emb> top_;
@@ -147,6 +171,11 @@ class Harness {
   AddressChannel ar_[3];
   AddressChannel aw_;
   WriteBeat w_;
+  AddressChannel row_aw_[2];
+  RowWriteBeat row_w_[2];
+  bool row_wvalid_[2] = {false, false};
+  bool row_bready_[2] = {false, false};
+  bool write_turn_[2] = {false, false};
   bool wvalid_ = false;
   bool rready_[3] = {false, false, false};
   bool bready_ = false;

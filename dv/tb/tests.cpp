@@ -293,7 +293,7 @@ void test_invalid(Env& env) {
   variant([](mk::JobDescriptor& d) { d.index_base |= 1ull << 50; });
   variant([](mk::JobDescriptor& d) { d.output_base |= 1ull << 63; });
   variant([](mk::JobDescriptor& d) { d.control |= 3u << 18; });
-  variant([](mk::JobDescriptor& d) { d.control |= 1u << 23; });
+  variant([](mk::JobDescriptor& d) { d.control |= 1u << 24; });
   variant([](mk::JobDescriptor& d) { d.control |= 1u << 12; });
   variant([](mk::JobDescriptor& d) { d.index_base += 1, d.control |= 3u << 18; });
   // weights are not read outside weighted sum, so their alignment does not matter there
@@ -1428,37 +1428,6 @@ void test_cache_way_enable(Env& env) {
 }
 
 // reset and power
-
-void check_reset_values(Env& env) {
-  struct Expected {
-    uint32_t address, value;
-  };
-  const Expected values[] = {{reg::kControl, 0},       {reg::kSqTail, 0},        {reg::kSqHead, 0},
-                             {reg::kCqTail, 0},        {reg::kIrqStatus, 0},     {reg::kIrqEnable, 0},
-                             {reg::kLogStatus, 0},     {reg::kCacheControl, 0xFF00}, {reg::kPowerControl, 1},
-                             {reg::kSqSize, 1},        {reg::kCqSize, 1},        {reg::kLogEntry0, 0}};
-  for (const Expected& e : values) {
-    const uint32_t value = env.read(e.address);
-    if (value != e.value) fail(format("register 0x%04x reads 0x%08x after reset, expected 0x%08x", e.address, value, e.value));
-  }
-}
-
-void first_access_after_reset(Env& env) {
-  env.reset_bookkeeping();
-  env.h.release_reset();
-  env.h.apb_start(false, reg::kId, 0);
-  for (int i = 0; i < 12; i++) {
-    env.h.step();
-    if (env.h.pready()) fail("pready high while the block is stopped after reset");
-    if (!env.h.qactive()) fail("qactive low with an APB access waiting");
-  }
-  env.h.set_qreqn(true);
-  env.h.run_until([&] { return !env.h.apb_busy(); }, 2000, "the first APB access after reset");
-  if (env.h.apb_last().data != reg::kIdValue || env.h.apb_last().error)
-    fail(format("first access after reset read 0x%08x", env.h.apb_last().data));
-  env.h.run_until([&] { return env.h.qacceptn(); }, 2000, "qacceptn after reset");
-  check_reset_values(env);
-}
 
 void test_reset_running(Env& env) {
   start(env);

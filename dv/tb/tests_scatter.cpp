@@ -1,0 +1,715 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "test_steps.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+const uint32_t kTableFormats[] = {mk::kFp32, mk::kFp16, mk::kBf16};
+const uint32_t kGradientFormats[] = {mk::kOutFp32, mk::kOutFp16, mk::kOutBf16};
+const uint32_t kScatterPoolings[] = {mk::kSum, mk::kWeightedSum, mk::kMean};
+
+JobSpec scatter_spec(const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
+                     uint32_t gradient_format = mk::kOutFp32) {
+  JobSpec spec = spec_for(table, bags, pooling, gradient_format);
+  spec.scatter = true;
+  return spec;
+}
+
+uint32_t submit_scatter(Env& env, const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
+                        uint32_t gradient_format = mk::kOutFp32) {
+  return submit(env, scatter_spec(table, bags, pooling, gradient_format));
+}
+
+// rows whose index parity sends them to one port
+std::vector<uint64_t> port_rows(uint32_t port, size_t count, uint64_t first = 0) {
+  std::vector<uint64_t> rows;
+  for (uint64_t row = first; rows.size() < count; row++)
+    if (mk::row_port(row) == port) rows.push_back(row);
+  return rows;
+}
+
+void report_traffic(Env& env, const char* name) {
+  for (int port = 0; port < 2; port++) {
+    const ScatterTraffic& t = env.scatter_traffic[port];
+    printf("%s: port %d row reads %llu gradient reads %llu write bursts %llu rows written %llu, most rows writing "
+           "%zu, reads of a beat shared with a row under write %llu\n",
+           name, port, (unsigned long long)t.row_reads, (unsigned long long)t.gradient_reads,
+           (unsigned long long)t.write_bursts, (unsigned long long)t.rows_written, t.most_rows_writing,
+           (unsigned long long)t.shared_beat_reads);
+  }
+}
+
+// every record, table, log and counter, once every job posted has completed
+void finish(Env& env, const char* name) {
+  run_and_check(env);
+  env.check_rows_written(name);
+  env.check_count_bytes(name);
+  report_traffic(env, name);
+}
+
+void expect_written(Env& env, const char* name) {
+  if (env.rows_written() == 0) fail(format("%s: no row was written", name));
+}
+
+// formats, pooling and repeats
+
+void test_scatter_formats(Env& env) {
+  start(env);
+  uint32_t index = 400;
+  for (uint32_t table_format : kTableFormats)
+    for (uint32_t gradient_format : kGradientFormats) {
+      const uint32_t dim = static_cast<uint32_t>(env.h.rng.chance(50) ? env.h.rng.range(8, 40) : env.h.rng.range(60, 140));
+      const Values values = env.h.rng.chance(30) ? Values::kSpecials : Values::kSmall;
+      const Table table = env.create_table(index++, 48, dim, table_format, 0, values);
+      for (uint32_t pooling : kScatterPoolings) {
+        JobSpec spec = scatter_spec(table, env.random_bags(6, 0, 8, table.rows()), pooling, gradient_format);
+        spec.weights = env.h.rng.chance(30) ? Values::kSpecials : Values::kSmall;
+        spec.gradients = values;
+        spec.index64 = env.h.rng.chance(50);
+        spec.stride_extra = env.h.rng.chance(30) ? 4 * static_cast<uint32_t>(env.h.rng.range(1, 8)) : 0;
+        submit(env, spec);
+      }
+    }
+  finish(env, "scatter_formats");
+  for (uint32_t seq = 0; seq < env.posted(); seq++) expect_status(env, seq, mk::kStatusOk);
+  expect_both_ports(env);
+  expect_written(env, "scatter_formats");
+}
+
+// The first read of row 7 answers late, so its later occurrences in the bag meet the pending open.
+void test_scatter_repeat_pending(Env& env) {
+  start(env);
+  const Table table = env.create_table(410, 64, 64, mk::kFp32);
+  delay_rows(env, table, 7, 1, 600);
+  submit_scatter(env, table, {{7, 7, 2, 7, 9, 7, 7}}, mk::kWeightedSum);
+  submit_scatter(env, table, {{7, 1}, {7, 7}, {2, 7}, {7}}, mk::kMean, mk::kOutFp16);
+  finish(env, "scatter_repeat_pending");
+  expect_status(env, 0, mk::kStatusOk);
+  expect_status(env, 1, mk::kStatusOk);
+}
+
+void test_scatter_across_bags(Env& env) {
+  start(env);
+  const Table table = env.create_table(411, 32, 96, mk::kBf16);
+  Bags bags;
+  for (int b = 0; b < 24; b++) bags.push_back({5, static_cast<uint64_t>(env.h.rng.range(0, 31)), 6});
+  submit_scatter(env, table, bags, mk::kWeightedSum, mk::kOutBf16);
+  submit_scatter(env, table, {{5, 6}, {5, 7}, {5, 5}, {6}, {}, {6, 5}}, mk::kMean);
+  finish(env, "scatter_across_bags");
+}
+
+// rows 3 and 5 share port 0, rows 3 and 4 sit on different ports
+void test_scatter_alternating(Env& env) {
+  start(env);
+  const Table table = env.create_table(412, 16, 64, mk::kFp16);
+  std::vector<uint64_t> same_port;
+  std::vector<uint64_t> both_ports;
+  for (int i = 0; i < 64; i++) {
+    same_port.push_back(i % 2 ? 5 : 3);
+    both_ports.push_back(i % 2 ? 4 : 3);
+  }
+  submit_scatter(env, table, {same_port}, mk::kSum, mk::kOutFp32);
+  submit_scatter(env, table, {both_ports, same_port}, mk::kWeightedSum, mk::kOutFp16);
+  finish(env, "scatter_alternating");
+}
+
+void test_scatter_same_row(Env& env) {
+  start(env);
+  const Table table = env.create_table(413, 16, 128, mk::kFp32);
+  submit_scatter(env, table, Bags(4, std::vector<uint64_t>(40, 9)), mk::kWeightedSum, mk::kOutBf16);
+  submit_scatter(env, table, Bags(3, std::vector<uint64_t>(20, 10)), mk::kMean, mk::kOutFp32);
+  finish(env, "scatter_same_row");
+  if (env.scatter_traffic[0].rows_written + env.scatter_traffic[1].rows_written < 2)
+    fail("scatter_same_row: fewer than one write of each row");
+}
+
+// Rows of dimension 1,024 take 16 accumulator words, so only 8 destinations fit in a port and
+// every new row closes one. After the accumulator is full, each new row is followed by 0, 1 or 2
+// of its own repeats and then by the row that the least recently joined rule closes, while the
+// write channel's address is held back in long stretches, so that the recurring row finds its
+// row still closing.
+void test_scatter_close_recur(Env& env) {
+  start(env);
+  const Table table = env.create_table(414, 64, 1024, mk::kFp32, 4096, Values::kSmall, false, 0, 4096);
+  const uint32_t destinations = 8;
+  std::set<uint64_t> victims;
+  RowTraffic traffic(env);
+  for (uint32_t port = 0; port < 2; port++) {
+    const std::vector<uint64_t> rows = port_rows(port, 20);
+    std::vector<uint64_t> order;
+    std::vector<uint64_t> recency;
+    auto use = [&](uint64_t row) {
+      order.push_back(row);
+      recency.erase(std::remove(recency.begin(), recency.end(), row), recency.end());
+      recency.push_back(row);
+      if (recency.size() > destinations) recency.erase(recency.begin());
+    };
+    for (uint32_t i = 0; i < destinations; i++) use(rows[i]);
+    size_t next = destinations;
+    for (uint32_t round = 0; round < 3; round++)
+      for (uint32_t distance = 1; distance <= 3; distance++) {
+        const uint64_t victim = recency.front();
+        const uint64_t fresh = rows[next++ % rows.size()];
+        use(fresh);
+        for (uint32_t k = 1; k < distance; k++) use(fresh);
+        use(victim);
+        victims.insert(victim);
+      }
+    submit_scatter(env, table, split_bags(order, 9), mk::kWeightedSum, port ? mk::kOutFp16 : mk::kOutFp32);
+  }
+  env.h.cycle_hooks.push_back([&env] {
+    for (auto& write : env.h.row_write) write.hold_address = (env.h.cycle / 300) % 3 != 2;
+  });
+  finish(env, "scatter_close_recur");
+  env.h.cycle_hooks.pop_back();
+  for (auto& write : env.h.row_write) write.hold_address = false;
+  size_t read_again = 0;
+  for (uint64_t row : victims) read_again += traffic.reads_of(row_lines(table, row).first) >= 2;
+  printf("scatter_close_recur: %zu of %zu recurring rows read again after their close\n", read_again, victims.size());
+  if (read_again == 0) fail("scatter_close_recur: no recurring row was read again, so no row was closed on demand");
+}
+
+// layouts
+
+// FP32 rows of 32 bytes and FP16 rows of 16 bytes, packed so that a beat holds rows of both ports.
+// Each job names far more than 64 rows of a port, so rows close on demand while others are read.
+void test_scatter_small_rows(Env& env) {
+  start(env);
+  const Table wide = env.create_table(415, 512, 8, mk::kFp32, 32);
+  const Table narrow = env.create_table(416, 512, 8, mk::kFp16, 16);
+  for (int i = 0; i < 3; i++) {
+    submit_scatter(env, wide, env.random_bags(30, 1, 20, wide.rows()), kScatterPoolings[i], kGradientFormats[i]);
+    submit_scatter(env, narrow, env.random_bags(30, 1, 20, narrow.rows()), kScatterPoolings[2 - i],
+                   kGradientFormats[i]);
+  }
+  finish(env, "scatter_small_rows");
+  expect_both_ports(env);
+  if (env.scatter_traffic[0].shared_beat_reads + env.scatter_traffic[1].shared_beat_reads == 0)
+    fail("scatter_small_rows: no read met a beat shared with a row under write");
+}
+
+// FP32 rows of 4 KB at a pitch of 4,160 bytes from 32 bytes into a line, so most rows take two
+// write bursts, and FP16 rows of 2 KB that cross now and then
+void test_scatter_rows_4k(Env& env) {
+  start(env);
+  const Table large = env.create_table(417, 24, 1024, mk::kFp32, 4160, Values::kSmall, false, 32, 4096);
+  const Table half = env.create_table(418, 24, 1024, mk::kFp16, 2112, Values::kSmall, false, 1024, 4096);
+  submit_scatter(env, large, env.random_bags(6, 1, 5, large.rows()), mk::kWeightedSum, mk::kOutFp32);
+  submit_scatter(env, half, env.random_bags(6, 1, 5, half.rows()), mk::kMean, mk::kOutBf16);
+  finish(env, "scatter_rows_4k");
+  expect_written(env, "scatter_rows_4k");
+}
+
+// rows of odd sizes that start anywhere in a beat and end anywhere in another
+void test_scatter_odd_rows(Env& env) {
+  start(env);
+  const Table fp32 = env.create_table(419, 293, 23, mk::kFp32, 92);
+  const Table bf16 = env.create_table(428, 210, 61, mk::kBf16, 124);
+  for (int i = 0; i < 2; i++) {
+    submit_scatter(env, fp32, env.random_bags(20, 1, 24, fp32.rows()), kScatterPoolings[i + 1], kGradientFormats[i]);
+    submit_scatter(env, bf16, env.random_bags(20, 1, 24, bf16.rows()), kScatterPoolings[2 - i], kGradientFormats[i + 1]);
+  }
+  finish(env, "scatter_odd_rows");
+}
+
+// errors
+
+void test_scatter_range(Env& env) {
+  start(env);
+  const Table table = env.create_table(420, 50, 64, mk::kFp16);
+  Bags zero_bags = env.random_bags(8, 2, 8, table.rows());
+  zero_bags[2].insert(zero_bags[2].begin() + 1, 50);
+  zero_bags[5].insert(zero_bags[5].begin() + 1, 0xFFFFFFFF);
+  zero_bags[6] = {77777};
+  submit_scatter(env, table, zero_bags, mk::kMean);
+
+  const Table other = env.create_table(421, 50, 32, mk::kFp32);
+  JobSpec abort_spec = scatter_spec(other, env.random_bags(8, 2, 8, other.rows()), mk::kWeightedSum);
+  abort_spec.bags[4].insert(abort_spec.bags[4].begin() + 1, 60);
+  abort_spec.abort_rule = true;
+  submit(env, abort_spec);
+  finish(env, "scatter_range");
+  expect_status(env, 0, mk::kStatusOkFlagged);
+  expect_status(env, 1, mk::kStatusIndexError);
+
+  // the rows an aborted job left are read from memory by the next one
+  submit_scatter(env, other, env.random_bags(8, 1, 8, other.rows()), mk::kSum, mk::kOutFp16);
+  finish(env, "scatter_range");
+  expect_status(env, 2, mk::kStatusOk);
+}
+
+mk::ErrorRange error_at(uint64_t address, uint8_t response, bool write) {
+  mk::ErrorRange range;
+  range.base = address;
+  range.size = 1;
+  range.response = response;
+  range.on_read = !write;
+  range.on_write = write;
+  return range;
+}
+
+void add_error(Env& env, const mk::ErrorRange& range) {
+  env.h.errors.push_back(range);
+  env.model.add_error(range);
+}
+
+void clear_errors(Env& env) {
+  env.h.errors.clear();
+  env.model.clear_errors();
+}
+
+// row 11's read and row 20's write fail, SLVERR and DECERR under the zero rule and the other way
+// round under the abort rule
+void scatter_row_errors(Env& env, bool abort_rule) {
+  start(env);
+  const Table table = env.create_table(abort_rule ? 423 : 422, 40, 48, mk::kBf16);
+  add_error(env, error_at(row_address(table, 11) + 8, abort_rule ? 3 : 2, false));
+  add_error(env, error_at(row_address(table, 20) + 40, abort_rule ? 2 : 3, true));
+  Bags bags = env.random_bags(10, 2, 6, table.rows());
+  bags[3].insert(bags[3].begin() + 1, 11);
+  bags[4].push_back(20);
+  bags[7].push_back(11);
+  bags[8].insert(bags[8].begin(), 20);
+  JobSpec spec = scatter_spec(table, bags, mk::kWeightedSum, mk::kOutFp16);
+  spec.abort_rule = abort_rule;
+  submit(env, spec);
+  finish(env, abort_rule ? "scatter_row_error_abort" : "scatter_row_error_zero");
+  expect_status(env, 0, abort_rule ? mk::kStatusReadError : mk::kStatusWriteError);
+  if (!env.row_error_beats()) fail("no error beat was returned");
+  clear_errors(env);
+}
+
+void test_scatter_row_error_zero(Env& env) { scatter_row_errors(env, false); }
+void test_scatter_row_error_abort(Env& env) { scatter_row_errors(env, true); }
+
+// DECERR on bag 2's gradient, whose bag has indices in both ports, then SLVERR under the abort rule
+void test_scatter_gradient_error(Env& env) {
+  start(env);
+  const Table table = env.create_table(424, 40, 64, mk::kFp32);
+  for (bool abort_rule : {false, true}) {
+    JobSpec spec = scatter_spec(table, env.random_bags(6, 2, 6, table.rows()), mk::kMean, mk::kOutBf16);
+    spec.bags[2] = {1, 2, 3, 4, 1};
+    spec.abort_rule = abort_rule;
+    const mk::JobDescriptor d = env.build_job(spec);
+    clear_errors(env);
+    add_error(env, error_at(d.gradient_address(2) + 20, abort_rule ? 2 : 3, false));
+    env.submit(d);
+    run_and_check(env);
+    expect_status(env, abort_rule ? 1 : 0, abort_rule ? mk::kStatusReadError : mk::kStatusOkFlagged);
+  }
+  clear_errors(env);
+  submit_scatter(env, table, env.random_bags(6, 2, 6, table.rows()));
+  finish(env, "scatter_gradient_error");
+  expect_status(env, 2, mk::kStatusOk);
+}
+
+void test_scatter_invalid(Env& env) {
+  start(env);
+  const Table fp32 = env.create_table(425, 20, 16, mk::kFp32);
+  const Table int8 = env.create_table(426, 20, 16, mk::kInt8);
+  const Table int4 = env.create_table(427, 20, 16, mk::kInt4);
+  const Bags bags = env.random_bags(4, 1, 4, 20);
+  submit(env, scatter_spec(fp32, bags, mk::kMax));
+  submit(env, scatter_spec(int8, bags));
+  submit(env, scatter_spec(int4, bags, mk::kMean));
+  submit(env, scatter_spec(int8, bags, mk::kMax));
+  submit(env, scatter_spec(fp32, bags, mk::kWeightedSum));
+  finish(env, "scatter_invalid");
+  const uint32_t causes[] = {mk::kCauseMode, mk::kCauseFormat, mk::kCauseFormat, mk::kCauseFormat | mk::kCauseMode};
+  for (uint32_t seq = 0; seq < 4; seq++) {
+    expect_status(env, seq, mk::kStatusInvalid);
+    if (env.record(seq).causes() != causes[seq])
+      fail(format("job %u: causes 0x%02x, expected 0x%02x", seq, env.record(seq).causes(), causes[seq]));
+  }
+  expect_status(env, 4, mk::kStatusOk);
+}
+
+// aborts
+
+// wait until the reads in flight stop growing, with row writes outstanding as well
+void wait_busy(Env& env, size_t reads_wanted) {
+  size_t peak = 0;
+  uint64_t peak_cycle = env.h.cycle;
+  env.h.run_until([&] {
+    const size_t now = rows_in_flight(env);
+    if (now > peak) {
+      peak = now;
+      peak_cycle = env.h.cycle;
+    }
+    const size_t writes = env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding();
+    return writes > 4 && (now >= reads_wanted || (peak >= 32 && env.h.cycle - peak_cycle > 1500));
+  }, 60000, "row reads and writes in flight");
+}
+
+void test_scatter_abort_inflight(Env& env) {
+  env.h.set_knobs(knobs_for("lat264"));
+  start(env);
+  const Table table = env.create_table(430, 1u << 16, 16, mk::kFp32, 0, Values::kHashed);
+  const std::vector<uint64_t> rows = permutation(env, 0, 12000);
+  Bags bags = split_bags(std::vector<uint64_t>(rows.begin(), rows.begin() + 6000), 40);
+  for (auto& bag : bags) bag.push_back(bag.front());
+  const uint32_t victim = submit_scatter(env, table, bags, mk::kWeightedSum);
+  wait_busy(env, 512);
+  printf("abort with %zu and %zu row reads and %zu and %zu row write bursts in flight\n", env.h.row[0].outstanding(),
+         env.h.row[1].outstanding(), env.h.row_write[0].outstanding(), env.h.row_write[1].outstanding());
+  const AbortResult result = env.abort_job(victim);
+  if (result.outcome != reg::kAbortTaken) fail(format("abort with writes in flight: outcome %u", result.outcome));
+  finish(env, "scatter_abort_inflight");
+  expect_status(env, victim, mk::kStatusAborted);
+
+  // the next job starts from the rows the aborted one left
+  submit_scatter(env, table, split_bags(std::vector<uint64_t>(rows.begin(), rows.begin() + 200), 20));
+  finish(env, "scatter_abort_inflight");
+}
+
+// Each port's address channel is held once the first burst of a row across 4 KB is in, and the
+// job is aborted while the row's second burst waits; the row must still be written whole.
+void test_scatter_abort_split(Env& env) {
+  start(env);
+  const Table table = env.create_table(431, 64, 1024, mk::kFp32, 4160, Values::kSmall, false, 32, 4096);
+  Bags bags = env.random_bags(12, 4, 8, table.rows());
+  const uint32_t victim = submit_scatter(env, table, bags, mk::kSum);
+  bool held = false;
+  uint64_t abort_cycle = UINT64_MAX;
+  uint32_t second_after_abort = 0;
+  std::function<void(RowWriteBurst&, uint64_t)> previous_hooks[2];
+  for (int port = 0; port < 2; port++) {
+    auto previous = previous_hooks[port] = env.h.row_write[port].on_address;
+    env.h.row_write[port].on_address = [&, port, previous](RowWriteBurst& burst, uint64_t cycle) {
+      if (previous) previous(burst, cycle);
+      const uint64_t end = burst.address + 64ull * burst.beats;
+      if (!held && end % 4096 == 0 && burst.address % 4096 != 0) {
+        env.h.row_write[port].hold_address = true;
+        held = true;
+      }
+      if (burst.address % 4096 == 0 && cycle > abort_cycle) second_after_abort++;
+    };
+  }
+  env.h.run_until([&] { return held; }, 200000, "the first burst of a row across 4 KB");
+  env.h.run(20);
+  const AbortResult result = env.abort_job(victim);
+  if (result.outcome != reg::kAbortTaken) fail(format("abort with a row half written: outcome %u", result.outcome));
+  abort_cycle = result.cycle;
+  env.h.run(100);
+  for (auto& write : env.h.row_write) write.hold_address = false;
+  finish(env, "scatter_abort_split");
+  expect_status(env, victim, mk::kStatusAborted);
+  printf("scatter_abort_split: %u second bursts issued after the abort\n", second_after_abort);
+  if (second_after_abort == 0) fail("scatter_abort_split: no row was completed by its second burst after the abort");
+  for (int port = 0; port < 2; port++) env.h.row_write[port].on_address = previous_hooks[port];
+}
+
+void test_scatter_abort_queue(Env& env) {
+  env.h.set_knobs(knobs_for("long"));
+  start(env);
+  const Table first = env.create_table(432, 4000, 64, mk::kFp16, 0, Values::kHashed);
+  const Table second = env.create_table(433, 4000, 32, mk::kFp32, 0, Values::kHashed);
+  env.post(env.build_job(scatter_spec(first, env.random_bags(60, 10, 30, first.rows()), mk::kWeightedSum)));
+  env.post(env.build_job(spec_for(second, env.random_bags(20, 5, 20, second.rows()))));
+  env.post(env.build_job(scatter_spec(second, env.random_bags(20, 5, 20, second.rows()), mk::kMean)));
+  env.ring();
+  env.h.run_until([&] { return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 4; }, 100000,
+                  "row writes");
+  env.abort_queue();
+  finish(env, "scatter_abort_queue");
+  if (env.record(0).code() != mk::kStatusAborted) fail("the running scatter-add job was not aborted");
+  submit_scatter(env, first, env.random_bags(10, 1, 10, first.rows()));
+  finish(env, "scatter_abort_queue");
+  expect_status(env, 3, mk::kStatusOk);
+}
+
+// jobs meeting on one table
+
+void test_scatter_gather_order(Env& env) {
+  start(env);
+  const Table table = env.create_table(434, 80, 48, mk::kFp16);
+  const Bags bags = env.random_bags(10, 1, 10, table.rows());
+  env.post(env.build_job(spec_for(table, bags)));
+  env.post(env.build_job(scatter_spec(table, env.random_bags(10, 1, 10, table.rows()), mk::kWeightedSum)));
+  env.post(env.build_job(spec_for(table, bags, mk::kMean)));
+  env.post(env.build_job(scatter_spec(table, env.random_bags(10, 1, 10, table.rows()), mk::kMean, mk::kOutBf16)));
+  env.post(env.build_job(scatter_spec(table, env.random_bags(10, 1, 10, table.rows()), mk::kSum, mk::kOutFp16)));
+  env.post(env.build_job(spec_for(table, bags, mk::kWeightedSum)));
+  env.ring();
+  finish(env, "scatter_gather_order");
+  for (uint32_t seq = 0; seq < env.posted(); seq++) expect_status(env, seq, mk::kStatusOk);
+}
+
+// a gather fills the cache, a scatter-add with the cache off updates the same rows, and a gather
+// with the cache on again must read the updated rows
+void test_scatter_cache_stale(Env& env) {
+  start(env, true);
+  const Table table = env.create_table(435, 64, 64, mk::kFp32, 0, Values::kSmall, true);
+  std::vector<uint64_t> all(64);
+  for (uint64_t row = 0; row < 64; row++) all[row] = row;
+  const Bags bags = split_bags(all, 8);
+  submit(env, spec_for(table, bags));
+  finish(env, "scatter_cache_stale");
+  submit(env, spec_for(table, bags));
+  finish(env, "scatter_cache_stale");
+  if (read_counts(env).hits == 0) fail("scatter_cache_stale: the first gather left no line in the cache");
+
+  write_cache_enable(env, false);
+  submit_scatter(env, table, bags, mk::kWeightedSum);
+  finish(env, "scatter_cache_stale");
+  write_cache_enable(env, true);
+  submit(env, spec_for(table, bags));
+  finish(env, "scatter_cache_stale");
+}
+
+// CACHE_ENABLE and the way mask change while a scatter-add job runs; its reads are never looked up
+void test_scatter_cache_toggle(Env& env) {
+  env.h.set_knobs(knobs_for("long"));
+  start(env, true);
+  const Table table = env.create_table(436, 300, 64, mk::kFp16, 0, Values::kSmall, true);
+  submit(env, spec_for(table, env.random_bags(20, 5, 20, table.rows())));
+  finish(env, "scatter_cache_toggle");
+  env.clear_counters();
+  submit_scatter(env, table, env.random_bags(40, 5, 20, table.rows()), mk::kWeightedSum);
+  for (int i = 0; i < 12 && env.record_count() < env.posted(); i++) {
+    env.h.run(env.h.rng.range(50, 400));
+    if (i % 3 == 2) {
+      wait_way_change(env);
+      env.write(reg::kCacheControl, (static_cast<uint32_t>(env.h.rng.range(0, 255)) << 8) | (i & 1));
+    } else {
+      write_cache_enable(env, i & 1);
+    }
+  }
+  wait_way_change(env);
+  env.write(reg::kCacheControl, 0xFF01);
+  run_and_check(env);
+  if (read_counts(env).hits) fail("a scatter-add read was served by the cache");
+  submit(env, spec_for(table, env.random_bags(20, 5, 20, table.rows())));
+  finish(env, "scatter_cache_toggle");
+}
+
+// power and reset
+
+void test_scatter_qchannel(Env& env) {
+  env.h.set_knobs(knobs_for("long"));
+  start(env);
+  const Table table = env.create_table(437, 2000, 64, mk::kFp32, 0, Values::kHashed);
+  submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()));
+  env.h.run_until([&] { return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 2; }, 100000,
+                  "row writes");
+  if (env.h.request_quiescence()) fail("quiescence accepted with row writes outstanding");
+  env.h.release_quiescence();
+  finish(env, "scatter_qchannel");
+  if (!env.h.request_quiescence()) fail("quiescence denied after the scatter-add job completed");
+  env.h.run(40);
+  env.h.release_quiescence();
+  submit_scatter(env, table, env.random_bags(4, 1, 6, table.rows()));
+  finish(env, "scatter_qchannel");
+}
+
+void test_scatter_reset(Env& env) {
+  env.h.set_knobs(knobs_for("long"));
+  start(env);
+  const Table table = env.create_table(438, 600, 128, mk::kFp32, 576, Values::kHashed, false, 32);
+  submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()), mk::kWeightedSum);
+  env.h.run_until([&] { return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 4; }, 100000,
+                  "row writes");
+  env.h.assert_reset();
+  env.h.run(6);
+  first_access_after_reset(env);
+  env.configure();
+  env.write_table(table.index, table.descriptor);
+  env.clear_counters();
+  submit_scatter(env, table, env.random_bags(20, 5, 20, table.rows()), mk::kMean, mk::kOutFp16);
+  finish(env, "scatter_reset");
+  expect_status(env, 0, mk::kStatusOk);
+}
+
+void test_scatter_clock_gating_off(Env& env) {
+  start(env);
+  env.write(reg::kPowerControl, 0);
+  const Table table = env.create_table(439, 200, 80, mk::kBf16);
+  submit_scatter(env, table, env.random_bags(20, 1, 20, table.rows()), mk::kWeightedSum, mk::kOutFp16);
+  submit(env, spec_for(table, env.random_bags(10, 1, 10, table.rows())));
+  finish(env, "scatter_clock_gating_off");
+  env.write(reg::kPowerControl, 1);
+  submit_scatter(env, table, env.random_bags(10, 1, 10, table.rows()), mk::kMean);
+  finish(env, "scatter_clock_gating_off");
+}
+
+// random jobs of both kinds on a few shared tables
+void test_scatter_random(Env& env) {
+  start(env, true);
+  std::vector<Table> tables;
+  for (uint32_t t = 0; t < 5; t++) {
+    const uint32_t format = kTableFormats[env.h.rng.range(0, 2)];
+    const uint32_t dim = static_cast<uint32_t>(env.h.rng.chance(20) ? env.h.rng.range(300, 1024) : env.h.rng.range(8, 200));
+    const uint32_t size = mk::row_bytes(format, dim);
+    const uint32_t pitch = ((size + 3) / 4) * 4 + 4 * static_cast<uint32_t>(env.h.rng.chance(50) ? 0 : env.h.rng.range(0, 20));
+    tables.push_back(env.create_table(440 + t, env.h.rng.range(8, 300), dim, format, pitch,
+                                      env.h.rng.chance(25) ? Values::kSpecials : Values::kSmall, env.h.rng.chance(50),
+                                      4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
+  }
+  const uint32_t jobs = static_cast<uint32_t>(env.h.options.number("jobs", 14));
+  for (uint32_t j = 0; j < jobs; j++) {
+    const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
+    const bool scatter = env.h.rng.chance(70);
+    const uint32_t max_bag = table.dim() > 256 ? 6 : 24;
+    JobSpec spec = spec_for(table,
+                            env.random_bags(static_cast<uint32_t>(env.h.rng.range(0, 24)), 0, max_bag, table.rows(),
+                                            env.h.rng.chance(20) ? 3 : 0),
+                            kScatterPoolings[env.h.rng.range(0, 2)], kGradientFormats[env.h.rng.range(0, 2)]);
+    spec.scatter = scatter;
+    spec.index64 = env.h.rng.chance(40);
+    spec.irq = env.h.rng.chance(50);
+    spec.weights = env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall;
+    spec.gradients = env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall;
+    spec.stride_extra = env.h.rng.chance(30) ? 4 * static_cast<uint32_t>(env.h.rng.range(1, 20)) : 0;
+    spec.first_position = env.h.rng.range(0, 5);
+    env.post(env.build_job(spec));
+    if (env.h.rng.chance(40)) {
+      env.ring();
+      env.h.run(env.h.rng.range(0, 400));
+    }
+  }
+  env.ring();
+  finish(env, "scatter_random");
+  expect_written(env, "scatter_random");
+}
+
+// performance
+
+uint64_t data_cycles_window(const Harness::PortActivity& activity) {
+  return activity.first_request_cycle == UINT64_MAX ? 0 : activity.last_data_cycle - activity.first_request_cycle + 1;
+}
+
+void report_activity(Env& env, const char* name) {
+  for (int port = 0; port < 2; port++) {
+    const Harness::PortActivity& a = env.h.activity[port];
+    printf("%s: port %d data cycles %.1f%% (%llu read and %llu write beats in %llu cycles)\n", name, port,
+           100 * a.fraction(), (unsigned long long)a.read_beats, (unsigned long long)a.write_beats,
+           (unsigned long long)data_cycles_window(a));
+  }
+}
+
+// unique rows of a one-million-row table, drawn by a multiplicative step
+std::vector<uint64_t> unique_rows(Env& env, uint64_t rows, size_t count) {
+  const uint64_t offset = env.h.rng.range(0, rows - 1);
+  std::vector<uint64_t> chosen(count);
+  for (size_t k = 0; k < count; k++) chosen[k] = (offset + k * 0x9E3779B1ull) % rows;
+  return chosen;
+}
+
+void scatter_throughput(Env& env, const char* name, bool shared, double target) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "perf")));
+  env.h.shared_bandwidth = shared || env.h.options.has("shared");
+  target = env.h.options.has("target") ? env.h.options.number("target", 0) / 100.0 : target;
+  start(env);
+  const Table table = env.create_table(450, 1u << 20, 128, mk::kFp16, 0, Values::kHashed);
+  const uint32_t bags = static_cast<uint32_t>(env.h.options.number("bags", 100));
+  env.clear_counters();
+  submit_scatter(env, table, split_bags(unique_rows(env, table.rows(), bags * 40ull), 40));
+  finish(env, name);
+  report_activity(env, name);
+  const double port0 = env.h.activity[0].fraction();
+  const double port1 = env.h.activity[1].fraction();
+  if (target > 0 && (port0 < target || port1 < target))
+    fail(format("%s: data-cycle fraction %.1f%% and %.1f%%, below %.0f%%", name, 100 * port0, 100 * port1,
+                100 * target));
+}
+
+void test_perf_scatter_fp16_d128(Env& env) { scatter_throughput(env, "perf_scatter_fp16_d128", true, 0.80); }
+
+void test_perf_scatter_fp16_d128_separate(Env& env) {
+  scatter_throughput(env, "perf_scatter_fp16_d128_separate", false, 0);
+}
+
+void test_perf_scatter_zipf(Env& env) {
+  env.h.set_knobs(knobs_for("perf"));
+  env.h.shared_bandwidth = true;
+  start(env);
+  const uint64_t rows = 1000000;
+  const Table table = env.create_table(451, rows, 64, mk::kFp32, 0, Values::kHashed);
+  const double s = 1.05;
+  std::vector<double> cdf(rows);
+  double total = 0;
+  for (uint64_t k = 0; k < rows; k++) {
+    total += 1.0 / std::pow(double(k + 1), s);
+    cdf[k] = total;
+  }
+  Bags bags(static_cast<uint32_t>(env.h.options.number("bags", 150)));
+  uint64_t occurrences[2] = {0, 0};
+  for (auto& bag : bags)
+    for (int i = 0; i < 40; i++) {
+      const double u = env.h.rng.uniform() * total;
+      const uint64_t rank = std::lower_bound(cdf.begin(), cdf.end(), u) - cdf.begin();
+      bag.push_back((std::min(rank, rows - 1) * 0x9E3779B1ull + 12345) % rows);
+      occurrences[mk::row_port(bag.back())]++;
+    }
+  env.clear_counters();
+  submit_scatter(env, table, bags, mk::kWeightedSum);
+  finish(env, "perf_scatter_zipf");
+  report_activity(env, "perf_scatter_zipf");
+  for (int port = 0; port < 2; port++) {
+    const ScatterTraffic& t = env.scatter_traffic[port];
+    printf("perf_scatter_zipf: port %d %llu occurrences, %llu row reads (%.3f a occurrence), so %llu joins or waits\n",
+           port, (unsigned long long)occurrences[port], (unsigned long long)t.row_reads,
+           occurrences[port] ? double(t.row_reads) / double(occurrences[port]) : 0.0,
+           (unsigned long long)(occurrences[port] - std::min(occurrences[port], t.row_reads)));
+  }
+}
+
+void test_perf_scatter_one_row(Env& env) {
+  env.h.set_knobs(knobs_for("perf"));
+  env.h.shared_bandwidth = true;
+  start(env);
+  const Table table = env.create_table(452, 1u << 20, 128, mk::kFp16, 0, Values::kHashed);
+  const uint32_t bags = static_cast<uint32_t>(env.h.options.number("bags", 40));
+  env.clear_counters();
+  const uint64_t doorbell = env.h.cycle;
+  submit_scatter(env, table, Bags(bags, std::vector<uint64_t>(40, 31337)));
+  finish(env, "perf_scatter_one_row");
+  report_activity(env, "perf_scatter_one_row");
+  printf("perf_scatter_one_row: %u occurrences of one row in %llu cycles from the doorbell, %llu row reads\n",
+         bags * 40, (unsigned long long)(env.h.cycle - doorbell),
+         (unsigned long long)(env.scatter_traffic[0].row_reads + env.scatter_traffic[1].row_reads));
+}
+
+const TestRegistration registrations[] = {
+    {"scatter_formats", test_scatter_formats},
+    {"scatter_repeat_pending", test_scatter_repeat_pending},
+    {"scatter_across_bags", test_scatter_across_bags},
+    {"scatter_alternating", test_scatter_alternating},
+    {"scatter_same_row", test_scatter_same_row},
+    {"scatter_close_recur", test_scatter_close_recur},
+    {"scatter_small_rows", test_scatter_small_rows},
+    {"scatter_rows_4k", test_scatter_rows_4k},
+    {"scatter_odd_rows", test_scatter_odd_rows},
+    {"scatter_range", test_scatter_range},
+    {"scatter_row_error_zero", test_scatter_row_error_zero},
+    {"scatter_row_error_abort", test_scatter_row_error_abort},
+    {"scatter_gradient_error", test_scatter_gradient_error},
+    {"scatter_invalid", test_scatter_invalid},
+    {"scatter_abort_inflight", test_scatter_abort_inflight},
+    {"scatter_abort_split", test_scatter_abort_split},
+    {"scatter_abort_queue", test_scatter_abort_queue},
+    {"scatter_gather_order", test_scatter_gather_order},
+    {"scatter_cache_stale", test_scatter_cache_stale},
+    {"scatter_cache_toggle", test_scatter_cache_toggle},
+    {"scatter_qchannel", test_scatter_qchannel},
+    {"scatter_reset", test_scatter_reset},
+    {"scatter_clock_gating_off", test_scatter_clock_gating_off},
+    {"scatter_random", test_scatter_random},
+    {"perf_scatter_fp16_d128", test_perf_scatter_fp16_d128},
+    {"perf_scatter_fp16_d128_separate", test_perf_scatter_fp16_d128_separate},
+    {"perf_scatter_zipf", test_perf_scatter_zipf},
+    {"perf_scatter_one_row", test_perf_scatter_one_row},
+};
+
+}  // namespace
+
+}  // namespace tb
