@@ -122,7 +122,7 @@ Front end
 ~~~~~~~~~
 
 The port buffers 512 index records, written two a cycle, and has eight issue
-slots. A non-empty bag enters an issue slot once it has claimed ceil(dim / 64)
+slots. A bag enters an issue slot once it has claimed ceil(dim / 64)
 accumulator words (``mk_open_if``) and leaves it when its last row issues, so
 the next bag starts while older rows are still in flight. The scheduler issues
 one row a cycle, round-robin across the slots, and never reorders rows within a
@@ -284,6 +284,99 @@ address side and counted as discarded. Only mean bags pass through the
 divider, whose clock is gated while no mean chunk is in it. Other chunks skip
 to the last stage of the conversion pipeline and issue only when no mean chunk
 is ahead, so chunks leave in order.
+
+Scatter-add
+-----------
+
+A scatter-add job uses the same arrays, the same bag forming and the same port
+pipeline as a gather job, with the accumulator holding table rows instead of
+bags. Each port gains an update table between its address pipeline and its
+reorder buffer, a gradient buffer in its reduction datapath and a row writer
+on the write channels of its row manager. The job engine starts a scatter-add
+job only when every other job has left its slot, invalidates the cache and the
+windows in that cycle, and completes the job once the streamer has ended its
+stream and both ports report that their last row write is answered.
+
+Streamer
+~~~~~~~~
+
+Each in-range index goes to the port given by the parity of its value, so a
+row is always handled by one port. The weight field of the record carries the
+coefficient: 1.0, the weight, or the reciprocal of the bag length from a
+pipelined divider in the streamer. A port gets a bag's header, with the
+gradient address in place of the output address, only when the bag has an
+index for it, and the last record of the bag for that port is marked last,
+which needs that record to be held until the next one for the same port or the
+end of the bag. At the end of the job, and after an abort, each port gets a
+header with the stream-end flag and a single terminating record.
+
+Front end and update table
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a scatter-add job the address generator issues one bag at a time, so its
+rows leave in index order, without the row spacing of gather and without
+accumulator claims. The address pipeline computes each row address as for
+gather, and the occurrence goes to the update table with the bag's gradient
+address and a flag for the bag's first occurrence in the port. The window is
+not used.
+
+The update table holds up to 64 open destinations, keyed by the row address,
+each owning a fixed block of ``W = ceil(dim / 64)`` accumulator words (so
+``min(64, 128 / W)`` of them are usable), a count of its steps in flight and
+its place in a least-recently-joined order, and up to 64 closing rows. On a
+bag's first occurrence it claims ``W`` words of the gradient buffer, in bag
+order, and sends a gradient load to the reorder buffer. An occurrence of an
+open row becomes a join, a reorder-buffer entry without beats. An occurrence
+of an absent row opens a destination, closing the least recently joined idle
+destination when none is free, and reads the row. An occurrence of a closing
+row waits until that row's last write response has arrived. A close is sent
+to the reduction datapath and accepted there before the request that reuses
+the destination's words reaches the reorder buffer. The compare against the
+table and the action on it are separate pipeline stages. An occurrence is
+compared against the table as it stands in the cycle in which it enters the
+action stage, and against the occurrence leaving the action stage in that
+cycle, whose open or join the table shows only a cycle later. A close never
+lets the action stage move on in its own cycle, so the occurrence behind it
+always sees the close. The same row twice in a row therefore joins, and a row
+just chosen for closing waits for its write response and reads again. The stream-end marker closes
+every destination, and the port reports the job done once every closing row is
+written and the rest of the port is idle.
+
+Datapath
+~~~~~~~~
+
+The reorder buffer keeps gradient loads, row opens and joins in issue order.
+Gradient and row reads are never looked up in the cache and never coalesce,
+and a join travels as a row without beats. Unpack widens gradient and row
+elements as for gather and passes the entry kind, the destination and the
+bag's gradient words with every step.
+
+The reduction datapath writes gradient-load steps into the gradient buffer,
+64 words of 64 FP32 lanes in eight 1R1W tiles by lane group. An opening step
+computes ``fma(c, g, x)`` with ``x`` from unpack, and a join reads ``x`` from
+the destination's accumulator word. For FP16 and BF16 tables the result is
+rounded to the table's format and widened again in the pipeline, so the
+accumulator always holds the value the table would hold. A read error on a
+row's opening read marks its destination failed, and one on a gradient load
+marks the bag's gradient failed. The occurrences concerned leave their values
+unchanged and are flagged. The scoreboard orders steps on one destination word
+as it orders steps of one bag, and a step of a destination whose close has not
+yet been drained waits. Every occurrence reports its last step's write to the
+update table, in issue order, which keeps the counts of steps in flight and
+frees the gradient words of a bag after its last occurrence.
+
+Row writer
+~~~~~~~~~~
+
+A closed destination is drained word by word to the port's row writer, which
+converts each element to the table's format, shifts the row to its byte
+address with write strobes and writes it in bursts split at 4 KB, one AXI ID
+per row. A row that failed, or whose job was aborted before its first burst
+address was issued, is dropped and reported written at once. Once its first
+burst has been issued a row is written whole. The last write response of a
+row frees its closing entry in the update table and counts the row in
+``COUNT_ROWS_WRITTEN``. An error response is logged with the row's address and
+makes the job's status WRITE_ERROR.
 
 Power
 -----

@@ -250,3 +250,77 @@ run that covers it. A row whose test does not exist yet says so.
        ``completion_write_error``, ``reset_completion_write``,
        ``qchannel_apb_meet``, ``pooling_float64`` and the cover points of
        ``make test``.
+
+Scatter-add review
+------------------
+
+The scatter-add plan was reviewed before its RTL by a reviewer who had only
+the requirements and the plan. Its cases are numbered SA to keep them apart
+from the gather cases above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SA1
+     - The update table's compare and action were pipelined with no
+       forwarding. The same row twice in a row opened two destinations, both
+       read the old row and the second write erased the first update. An
+       occurrence compared while its destination was chosen for closing
+       joined words that then belonged to another row. A row closed but not
+       yet written was neither open nor outstanding, so it was read before its
+       own write.
+     - Lost updates, wrong row updated
+     - An occurrence is compared against the table in the cycle it enters the
+       action stage and against the occurrence leaving that stage, a close
+       never moves the action stage on in its own cycle, and a row is closing
+       from the close decision to its last write response, during which it is
+       never read. The cycle-by-cycle Murphi model of the update table fixed
+       these rules before the RTL.
+     - ``scatter_same_row``, ``scatter_alternating``, ``scatter_repeat_pending``,
+       ``scatter_close_recur`` (rows recurring 1, 2 and 3 occurrences after
+       their close with AW held back), the update table unit test with the
+       pipeline model's counterexamples, ``update_pipeline.m`` and
+       ``update_protocol.m`` (``make model``).
+   * - SA2
+     - A gather filled row 5's line, software turned the cache off, a scatter
+       job wrote row 5 without a lookup, the cache was turned on and a gather
+       hit the old line. Within a job, turning the cache on let a reopened row
+       hit a line older than its own write.
+     - Stale data, lost updates
+     - A scatter-add job invalidates the cache and the windows as it starts,
+       and its reads are never looked up and never fill.
+     - ``scatter_cache_stale``, ``scatter_cache_toggle`` and the job engine
+       checker's assertion that the invalidate pulse comes with the start.
+   * - SA3
+     - The throughput target assumed separate read and write bandwidth, 1.5
+       times one HBM3 channel at 80% of read cycles.
+     - Target not meaningful
+     - The budget counts read plus write beats at one beat a cycle per port,
+       the memory model shares that bandwidth in the throughput test, and the
+       target counts cycles with a read or a write beat.
+     - ``perf_scatter_fp16_d128`` (shared bandwidth) and
+       ``perf_scatter_fp16_d128_separate``, figures in the README.
+   * - SA4
+     - The harness's overlap check fired on correct behaviour, because rows
+       are read as whole beats and a beat can hold the other port's row under
+       write.
+     - False test failure
+     - The check covers only the bytes of the read's own row, and bytes under
+       an outstanding write read as poison, so a use of them shows in the
+       final table.
+     - ``scatter_small_rows`` (pitches of 16 and 32 bytes, a read must meet a
+       shared beat under write) and ``scatter_odd_rows``.
+   * - SA5
+     - "Written whole" contradicted the abort rule for a row of 4 KB split
+       into two bursts, whose second burst would issue after the abort.
+     - Contradiction in the specification
+     - Once a row's first burst has been issued its remaining burst is
+       written after an abort, stated as the one exception for writes.
+     - ``scatter_abort_split`` (abort between the two bursts, whole rows
+       checked) and ``scatter_rows_4k``.

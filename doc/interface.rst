@@ -155,8 +155,8 @@ follow the first rule above. It writes rows on its write channels:
   of a burst is never sent before the cycle of that burst's AW handshake.
 * Up to 64 rows can have writes outstanding on each manager.
 * ``bready`` is high whenever the block is out of reset.
-* A row is never written twice at once, and no row is read between the start
-  of its write and its last write response. Rows that share a beat, of one
+* A row is never written twice at once, and no row is read between the AW
+  handshake of its first burst and its last write response. Rows that share a beat, of one
   port or of both, are written with disjoint strobes.
 
 Control manager
@@ -975,11 +975,13 @@ INDEX_ERROR.
 
 For a check against float64 arithmetic, let *x_0* be a row element's initial
 value and *t_i* = *c_i* x *g_i* its *k* terms in float64 (exact, because
-*c_i* and *g_i* are FP32 values). The final element differs from
-*x_0* + Σ *t_i* by at most
-``(k + 1) * (2^-24 + u) * (abs(x_0) + sum(abs(t_i))) + k * (2^-149 + h)``, where *u* is 0 for FP32, 2^-11 for FP16 and 2^-8 for
-BF16 tables and *h* is 0 for FP32, 2^-25 for FP16 and 2^-134 for BF16 tables,
-as long as no partial result overflows.
+*c_i* and *g_i* are FP32 values). Each update rounds once to FP32 and, for a
+16-bit table, once more to the table's format, so the final element differs
+from *x_0* + Σ *t_i* by at most
+``(((1 + 2^-24) * (1 + u))^k - 1) * (abs(x_0) + sum(abs(t_i))) + k * (2^-149 + h)``,
+where *u* is 0 for FP32, 2^-11 for FP16 and 2^-8 for BF16 tables and *h* is 0
+for FP32, 2^-25 for FP16 and 2^-134 for BF16 tables, as long as no partial
+result overflows.
 
 Ports and ordering
 ~~~~~~~~~~~~~~~~~~
@@ -987,7 +989,7 @@ Ports and ordering
 Each row belongs to one port for the whole job: row index *i* is handled by
 port *i*\ [0] ^ *i*\ [1] ^ ... ^ *i*\ [63], the parity of the index value, and
 read and written only over that port's row manager. A port that has at least
-one index of bag *b* reads *g_b* once over its own row manager, so a bag
+one in-range index of bag *b* reads *g_b* once over its own row manager, so a bag
 whose indices fall on both ports has its gradient read by both. Gradient and
 row reads of a scatter-add job are never looked up in the cache, never fill
 it and never coalesce.
@@ -1036,11 +1038,16 @@ Errors and aborts
        Logged (code 2, gradient address).
      - Job aborted, status READ_ERROR, logged.
    * - SLVERR or DECERR on a row write
-     - The job continues and ends with status WRITE_ERROR, logged (code 6,
-       row address). The row's contents in memory are then undefined.
+     - The job continues and ends with status WRITE_ERROR. One log entry per
+       row write with an error response on any of its bursts (code 6, row
+       address). The row's contents in memory are then undefined.
      - Same.
 
-An index affected by both a row and a gradient error is flagged once. Every
+An index affected by both a row and a gradient error is flagged once. A row
+held in a port is written back only when at least one of its indices updated
+it while it was held, so a row whose indices were all dropped keeps its
+memory contents bit for bit, including NaN payloads that an update would have
+made canonical. Every
 failed read adds one log entry, and since the number of reads of a row depends
 on timing, so does the number of entries. If every read of a row fails, every
 index of that row is flagged and the row is unchanged, whatever the timing.
@@ -1064,7 +1071,11 @@ write response. ``FLAGGED_ROWS`` counts the flagged indices, ``BAGS_WRITTEN``
 is the job's bag count for the statuses OK, OK_FLAGGED and WRITE_ERROR and 0
 otherwise. ``COUNT_ROWS_WRITTEN`` counts the rows written, and
 ``COUNT_BYTES`` includes the gradient and row reads. A valid scatter-add job
-of zero bags reads nothing and completes with status OK.
+of zero bags reads and writes nothing and commits at the descriptor check,
+like a gather job of zero bags, so it does not wait for other jobs to leave
+their slots. A port has at most one row read in flight per open row (64 at
+most) and one gradient read per bag in its gradient buffer, so a scatter-add
+job keeps fewer reads in flight than a gather job.
 
 The Q-Channel condition covers the row managers' write channels like every
 other channel, so a request is denied while a row write is outstanding. A

@@ -214,9 +214,8 @@ section:
    * - FP16 and BF16 output
      - plus half a unit in the last place of the output format
 
-The specification states the dequantization term as 2^-24 x |*v*|. The check
-uses 2^-24 x |*w* x *v*|, which is the same for unit weights and is the bound
-that holds for any weight. A result that overflows to infinity is accepted when
+The specification states the dequantization term as 2^-24 x abs(*w* x *v*),
+the bound that holds for any weight, and the check uses it. A result that overflows to infinity is accepted when
 the exact value plus the bound reaches the largest finite value of the output
 format. Where a running FP32 sum comes within the bound of the largest FP32
 value, an infinity, or NaN against an infinite term, is accepted even when the
@@ -656,6 +655,284 @@ Cover points
    * - Every counter above zero before a Q-Channel stop
      - ``counter_clear_qchannel``
 
+Scatter-add
+-----------
+
+A scatter-add job is checked at the row managers' write channels while it
+runs and through the table it leaves behind. The model predicts, for every
+row the job names, the row after each prefix of its updates in index order,
+and the environment compares the final table byte for byte once the record is
+in.
+
+Row writes in the memory model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row manager has a write subordinate beside its read subordinate. It
+takes AW and W with random ``awready`` and ``wready`` at the profile's ready
+percentage and answers every burst after a random latency from the profile,
+in any order across IDs and in request order within an ID. An error range
+marked for writes gives SLVERR or DECERR when it covers a strobed byte, and
+such a burst leaves memory unchanged. Row writes draw their random choices
+from a stream of their own, so gather tests keep the timing they had before
+the write channels existed.
+
+The strobed bytes of a W beat are held in a table of outstanding writes until
+the burst's write response. A read beat returns 0xDE for every byte in that
+table (poison), so a row read before its own write is answered shows in the
+final table.
+
+With ``+shared``, and in the scatter-add throughput tests other than
+``perf_scatter_fp16_d128_separate``, each row manager moves at most one data
+beat a cycle, read or write. An R beat already
+presented keeps ``wready`` low, and a new R beat and a burst waiting for W
+data take turns. The data-cycle figure of a port counts the cycles with an R
+or W handshake, from its first AR or AW handshake to its last data beat.
+
+Checks
+~~~~~~
+
+These checks run in every test in addition to those above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Check
+   * - Row manager writes
+     - INCR, ``awsize`` 6, 64-byte aligned address, at most 64 beats, no 4 KB
+       crossing, ``awcache`` 0b0011, ``awprot`` 0, ``awvalid`` and ``wvalid``
+       held with a stable payload until ready, no W beat before the cycle of
+       its burst's AW handshake, ``wlast`` on the last beat only, and
+       ``bready`` high whenever ``rst_n`` is high. In reset no ``awvalid``,
+       ``wvalid`` or ``bready``.
+   * - Row shape
+     - The strobes of a burst cover one run of bytes, which is one whole row
+       of the running job or its part on one side of a 4 KB boundary, in
+       exactly the beats that hold it. The row is named by the job, hashes
+       to the manager's port and has at least one update that is not
+       dropped. Both bursts of a row use one ID, the second after the
+       first. At most 64 rows of a port have writes outstanding.
+   * - Overlap
+     - No strobed byte of a W beat is already under an outstanding write.
+   * - Row reads
+     - While a scatter-add job runs, every row read is exactly the beats of a
+       row of the port or of a gradient vector of a bag with an index in the
+       port, and a port reads each gradient vector once. A read whose own row
+       has a write outstanding fails. When several rows of the port share the
+       read's beats, the read fails only if all of them have a write
+       outstanding, and poison covers the rest.
+   * - Completion
+     - The completion address is issued with no row read or write
+       outstanding, no row with only its first burst written, and not before
+       the cycle after the last write response. No row's first burst is
+       issued after a software abort of the job is taken. The second burst
+       of a row across 4 KB is the one exception.
+
+At the end of each phase every row named by a scatter-add job must hold its
+final value, or, when the job ended by an abort, the value after some prefix
+of its own updates. Rows with a write error response are not compared. The
+rows written and the R beats of the job must lie within the model's bounds,
+``COUNT_ROWS_WRITTEN`` must equal the rows whose last write response the
+memory model has sent, and ``COUNT_BYTES`` must equal 64 bytes for each R
+beat. Log entries whose number depends on closing (row read and row write
+errors) must appear between the model's minimum and maximum.
+
+Tests
+~~~~~
+
+The tests are listed in ``dv/tb/tests_scatter.txt``. Unless a test says
+otherwise it runs with the ``short`` profile and clock gating on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - Covers
+     - Review case
+   * - ``scatter_formats`` (``_long``, ``_shared``)
+     - Every table format with every gradient format, each with sum,
+       weighted sum and mean, 32- and 64-bit indices, specials in rows,
+       weights and gradients, rows repeated within and across bags.
+     -
+   * - ``scatter_repeat_pending``
+     - Row 7 repeated in one bag while its first read is held 600 cycles.
+     - SA1
+   * - ``scatter_across_bags``
+     - One row in every bag of a job, with empty bags.
+     - SA1
+   * - ``scatter_alternating`` (``_zero``)
+     - Two rows of one port alternating 64 times, and two rows of different
+       ports.
+     - SA1
+   * - ``scatter_same_row`` (``_zero``)
+     - Every index of the job names one row.
+     - SA1
+   * - ``scatter_close_recur`` (``_long``)
+     - FP32 rows of dimension 1,024, so 8 destinations fill a port. Each new
+       row is followed after 1, 2 and 3 occurrences by the row it closes,
+       while AW is held low two thirds of the time. At least one recurring
+       row must be read again.
+     - SA1
+   * - ``scatter_small_rows`` (``_long``)
+     - Rows of 16 and 32 bytes packed at their own pitch, so beats hold rows
+       of both ports. A read must meet a beat shared with a row under write.
+     - SA4
+   * - ``scatter_rows_4k``
+     - FP32 rows of 4 KB at a pitch of 4,160 bytes and FP16 rows of 2 KB,
+       written in two bursts across 4 KB.
+     - SA5
+   * - ``scatter_odd_rows`` (``_long``, ``_3``)
+     - FP32 rows of dimension 23 at a pitch of 92 bytes and BF16 rows of
+       dimension 61 at a pitch of 124 bytes, which start and end inside
+       beats.
+     - SA4
+   * - ``scatter_range``
+     - Out-of-range indices mid-bag under the zero rule, and under the abort
+       rule followed by a job that reads the rows the aborted one left.
+     -
+   * - ``scatter_row_error_zero``, ``scatter_row_error_abort``
+     - SLVERR on a row read and DECERR on a row write of repeated rows under
+       the zero rule, DECERR and SLVERR under the abort rule.
+     -
+   * - ``scatter_gradient_error``
+     - DECERR on a gradient read under the zero rule and SLVERR under the
+       abort rule, on a bag with indices in both ports.
+     -
+   * - ``scatter_invalid``
+     - Max pooling and INT8 and INT4 tables complete INVALID with the mode
+       and format causes.
+     -
+   * - ``scatter_abort_inflight``
+     - A software abort at 264 cycles of latency once the reads in flight
+       stop growing and writes are outstanding, checked by the prefix rule,
+       and a job after it on the rows left. A port holds at most 64 rows in
+       a scatter-add job, so the abort meets about 60 row reads and 60 write
+       bursts per port rather than the 256 reads of ``abort_inflight``.
+     -
+   * - ``scatter_abort_split``
+     - AW held after the first burst of a row across 4 KB and the job
+       aborted while the second waits. The row must be written whole.
+     - SA5
+   * - ``scatter_abort_queue``
+     - A queue abort with a scatter-add job writing and a gather and a
+       scatter-add job queued behind it.
+     -
+   * - ``scatter_gather_order`` (``_8``)
+     - Gather, scatter-add, gather, two scatter-add jobs and a gather on one
+       table, each predicted from the rows the jobs before it left.
+     -
+   * - ``scatter_cache_stale``
+     - Gathers fill the cache, a scatter-add job runs with the cache off, and
+       a gather with the cache on reads the updated rows.
+     - SA2
+   * - ``scatter_cache_toggle``
+     - ``CACHE_ENABLE`` and the way mask changed during a scatter-add job on
+       a cacheable table, no hit counted during it, and a gather after it.
+     - SA2
+   * - ``scatter_qchannel``
+     - A quiescence request with row writes outstanding is denied, and one
+       after the job is accepted.
+     -
+   * - ``scatter_reset``
+     - Reset with row writes outstanding, an APB access in the first cycle
+       after it, and a job on the table as the reset left it.
+     -
+   * - ``scatter_clock_gating_off``
+     - Scatter-add and gather jobs with ``CLOCK_GATING`` 0, then 1.
+     -
+   * - ``scatter_random`` (``_long``, ``_shared``, ``_21``)
+     - Random scatter-add and gather jobs on five shared tables with random
+       formats, dimensions up to 1,024, pitches, bases, rules and
+       out-of-range indices.
+     - SA4
+   * - ``perf_scatter_fp16_d128``
+     - The throughput case with the shared-bandwidth memory: FP16 rows of
+       dimension 128, FP32 gradients, 4,000 unique random rows in bags of
+       40, 200 to 264 cycles on reads and write responses, cache off. Both
+       ports must reach 80% data cycles.
+     - SA3
+   * - ``perf_scatter_fp16_d128_separate``
+     - The same case with separate read and write bandwidth, reported only.
+     - SA3
+   * - ``perf_scatter_zipf``
+     - Zipf (s = 1.05) over an FP32 table of one million rows of dimension
+       64, shared bandwidth. Reports row reads per occurrence, the
+       occurrences served without a read, and data cycles.
+     -
+   * - ``perf_scatter_one_row``
+     - Every index names one row, shared bandwidth. Reports cycles and data
+       cycles.
+     -
+
+The rows of a job that a later scatter-add job of the same phase updates
+again are checked through that later job, whose prediction starts from the
+rows the earlier one leaves.
+
+.. list-table:: Throughput results (seed 1)
+   :header-rows: 1
+
+   * - Test
+     - Port 0
+     - Port 1
+   * - ``perf_scatter_fp16_d128`` (target 80%)
+     - 97.9% data cycles
+     - 97.4% data cycles
+   * - ``perf_scatter_fp16_d128_separate``
+     - 89.4% data cycles
+     - 89.4% data cycles
+   * - ``perf_scatter_zipf``
+     - 75.6% data cycles, 0.687 row reads an occurrence
+     - 68.9% data cycles, 0.652 row reads an occurrence
+   * - ``perf_scatter_one_row``
+     - no traffic
+     - 1,600 occurrences in 14,527 cycles, one row read and one row write
+
+In the separate-bandwidth case a cycle with both an R and a W beat counts
+once, so the figure is the share of cycles with any data beat.
+
+Cover points
+~~~~~~~~~~~~
+
+The update table's own events cannot be seen at the ports, so they belong in
+cover modules of the RTL. The cover modules of the top level, the job engine
+and the reduction datapath already hold scatter-add points (a scatter-add
+start, row writes on both ports, a row write error, a reset with row writes in
+flight, a job waiting behind a scatter-add job, the rounding to each 16-bit
+format, a held step waiting for a drain, a failed join), and the coverage
+check counts them. The points of the table below that belong to the update
+table and the row writer are not written as cover modules yet, so the coverage
+check does not count them. The tests that are meant to reach each one are
+listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where it is required
+   * - Join of an open destination
+     - ``scatter_repeat_pending``, ``scatter_same_row``, ``scatter_alternating``
+   * - Open of an absent row
+     - Every scatter-add test
+   * - Occurrence waiting on a closing row
+     - ``scatter_close_recur``, ``scatter_alternating``
+   * - Close on demand (accumulator full)
+     - ``scatter_close_recur``, ``perf_scatter_fp16_d128``
+   * - Close at the end-of-stream marker
+     - Every scatter-add test
+   * - Row read error, gradient read error, row write error
+     - ``scatter_row_error_zero``, ``scatter_row_error_abort``,
+       ``scatter_gradient_error``
+   * - Abort with row writes in flight
+     - ``scatter_abort_inflight``, ``scatter_abort_queue``
+   * - Abort between the two bursts of a row across 4 KB
+     - ``scatter_abort_split``
+   * - Row written in two bursts across 4 KB
+     - ``scatter_rows_4k``, ``scatter_abort_split``
+   * - Read of a beat shared with a row under write, of either port
+     - ``scatter_small_rows`` (checked at the ports)
+
 Formal proof
 ------------
 
@@ -667,10 +944,12 @@ every input of the reorder buffer freely except for the assumptions below.
 Rows may be followers, cache lookups may hit or miss and reserve or not, fills
 are taken or held at will, and aborts, range rules, SLVERR and DECERR are free.
 Each group is proved unbounded by induction of depth one over strengthening
-invariants written in the harness, with a limit of 840 seconds per task. The
-pending and reads groups do not finish within the limit, so they are
-undecided, and the checks group, which assumes them, is proved only under them.
-Both are listed as known failures.
+invariants written in the harness, with a limit of 840 seconds per task and
+600 seconds for the pending and rows groups. The pending and rows groups do
+not finish within the limit, so they are undecided, and the rows and checks
+groups, which assume pending, are proved only under it. Both are listed as
+known failures. A bounded task checks both groups from reset to a depth of 7
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -714,12 +993,28 @@ Both are listed as known failures.
    * - Every accepted lookup is answered exactly four cycles later with its
        own context. Hit, reservation and way are free.
      - The result timing of the cache port (``mk_cache_if``).
+   * - Address bits 12 and up of a row request, its weight, R data and cache
+       result data are zero.
+     - No property reads them. The page offset stays free, so rows still
+       split at 4 KB. The data held most of the state bits of the model.
+   * - A request of a scatter entry kind has no leader and is not cacheable,
+       and a join is a zero row.
+     - The update table's requests to the reorder buffer.
+   * - A slot number is chosen freely and held for the whole trace.
+     - It names the slot of the per-slot groups.
 
 The invariants are grouped, and each group is a task of its own. A group
-assumes its own invariants and those of the groups it depends on in the cycle
-before, and the invariants of lower groups in the same cycle. No group assumes
-a property of the same cycle that depends on it, so the argument closes by
-induction on time. The checks group proves every assertion of the three bound
+assumes invariants of the cycle before and the invariants of lower groups in
+the same cycle. No group assumes a property of the same cycle that depends on
+it, so the argument closes by induction on time. The groups on beat slots are
+stated for one slot that is chosen freely in the first cycle and then held,
+and each assumes only that slot's invariants of the cycle before. Because the
+slot is free, each proof holds for every slot, and the invariants over all
+sixteen slots that other groups assume are their conjunction. The tracker and
+pending groups follow the reorder buffer's storage entry by entry rather than
+by queue position, and "exactly one place" is written as a chain of gates
+rather than a count. The rows group assumes every slot group and tracker of
+the same cycle, and the checks group proves every assertion of the three bound
 checkers with all invariants of the same cycle assumed. A group that is not
 proved, or reaches the timeout, fails. ``make formal`` runs the tasks through
 the test runner as entries named ``formal_<task>``, as many at once as the
@@ -748,14 +1043,29 @@ job slots allow, and ``make test`` runs them with every other test.
    * - slots
      - Slot ownership, unwritten slots per entry against the remaining beat
        count.
+   * - pending_lookup
+     - At most one lookup place holds the slot: a row not yet fully issued,
+       the lookup register, a cache stage or the result queue.
+   * - pending_read
+     - At most one read place holds the slot: the open run, the tracker queue
+       or a burst.
    * - pending
-     - Every unwritten owned slot waits in exactly one place (a lookup not yet
-       issued or in flight, the open run, the tracker queue or a burst), and
-       reservations and pending fills match the checker's shadow.
-   * - reads
+     - The slot is not held on both sides, some place holds it while it is
+       owned and unwritten, and no place holds it otherwise.
+   * - reservations
+     - The slot's reservation bit, line and way match the checker's shadow,
+       and a reserved slot is owned, unwritten and in no lookup place.
+   * - fills
+     - The pending fill and the fill queue match the checker's shadow.
+   * - tracker_runs, tracker_bursts
      - Every run in the tracker queue and every burst lies inside its entry's
-       region, and every row of the lookup queue is a whole allocated region
-       with an entry of its own.
+       region.
+   * - rows
+     - Every row of the lookup queue is a whole allocated region with an
+       entry of its own.
+   * - bounded
+     - The pending and rows groups from reset to a depth of 7 cycles (abc
+       bmc3).
    * - checks
      - Every assertion of ``mk_rob_chk``, ``mk_rob_tracker_chk`` and
        ``mk_rob_lookup_chk``.
@@ -796,7 +1106,9 @@ reorder-buffer testbench and in every top-level test. The cover task reaches a
 full reorder buffer, a second burst of a split row, both IDs full, a consumed
 follower, a leader freed after its follower, a hit that ends a run of misses,
 a reservation, an accepted fill and a row whose every beat hit, so the
-environment is not vacuous.
+environment is not vacuous. The cover task checks every point at step 15
+alone, with yices, which each point reaches with the environment idling where
+it needs to.
 
 Coverage
 --------
