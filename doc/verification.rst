@@ -773,7 +773,18 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - FP32 rows of dimension 1,024, so 8 destinations fill a port. Each new
        row is followed after 1, 2 and 3 occurrences by the row it closes,
        while AW is held low two thirds of the time. At least one recurring
-       row must be read again.
+       row must be read again. The test also covers P1 of the update
+       protocol model.
+     - SA1
+   * - ``scatter_victim_busy``
+     - P4 of the update protocol model. One bag names eight FP32 rows of
+       dimension 1,024 on each port and then a ninth row per port, with the
+       ``long`` profile and the eight opening reads held 1,000 cycles more.
+       All eight opening reads of a port must be in flight at once, and the
+       ninth row must not be read before one of them is answered. The ninth
+       row is likely to reach the port while all eight reads are in flight,
+       but this is not checked, and the choice of the closed row is checked
+       only through the final table.
      - SA1
    * - ``scatter_small_rows`` (``_long``)
      - Rows of 16 and 32 bytes packed at their own pitch, so beats hold rows
@@ -796,6 +807,16 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - SLVERR on a row read and DECERR on a row write of repeated rows under
        the zero rule, DECERR and SLVERR under the abort rule.
      -
+   * - ``scatter_reuse_read_error``
+     - P2 of the update protocol model. One bag names eight FP32 rows of
+       dimension 1,024 on port 0, a ninth row C with SLVERR on its read and
+       the first row A again, while AW is held until the read of C is
+       answered. The read of C must be answered before the write response of
+       A. Under the zero rule the job must end OK_FLAGGED with
+       ``FLAGGED_ROWS`` 1 and a single log entry, the row read of C, and
+       under the abort rule it must end READ_ERROR. C is likely to open in
+       the destination that A left, but the ports cannot show it.
+     - SA1
    * - ``scatter_gradient_error``
      - DECERR on a gradient read under the zero rule and SLVERR under the
        abort rule, on a bag with indices in both ports.
@@ -819,6 +840,17 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - A queue abort with a scatter-add job writing and a gather and a
        scatter-add job queued behind it.
      -
+   * - ``scatter_abort_then_scatter``
+     - P3 of the update protocol model. Four jobs whose first bag names 20
+       FP32 rows of dimension 1,024 on port 0, with row reads held 2,000
+       cycles, are aborted by software 100 cycles after the bag's gradient
+       read and before its last row is read. Each must complete ABORTED under
+       the prefix rule, and a job of 24 bags on the same port must then
+       complete OK. A bag of this dimension claims 16 of the port's 64
+       gradient words, so claims kept by the aborted bags would stop the last
+       job. The later occurrences of the bag are likely to be in the port at
+       the abort, but this is not checked.
+     - SA1
    * - ``scatter_gather_order`` (``_8``)
      - Gather, scatter-add, gather, two scatter-add jobs and a gather on one
        table, each predicted from the rows the jobs before it left.

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -178,6 +179,73 @@ void test_scatter_close_recur(Env& env) {
   if (read_again == 0) fail("scatter_close_recur: no recurring row was read again, so no row was closed on demand");
 }
 
+// Eight rows of dimension 1,024 fill the port's destinations while their opening reads wait 1,000
+// cycles on top of the long profile, so the next row finds no idle row to close and must wait for a
+// read to return.
+void test_scatter_victim_busy(Env& env) {
+  env.h.set_knobs(knobs_for("long"));
+  start(env);
+  const Table table = env.create_table(455, 64, 1024, mk::kFp32, 4096, Values::kSmall, false, 0, 4096);
+  const uint32_t destinations = 8;
+  std::vector<uint64_t> bag;
+  std::vector<uint64_t> fresh;
+  for (uint32_t port = 0; port < 2; port++) {
+    const std::vector<uint64_t> rows = port_rows(port, destinations + 1);
+    bag.insert(bag.end(), rows.begin(), rows.begin() + destinations);
+    fresh.push_back(rows[destinations]);
+    for (uint32_t i = 0; i < destinations; i++) delay_rows(env, table, rows[i], 1, 1000);
+  }
+  bag.insert(bag.end(), fresh.begin(), fresh.end());
+
+  // first request and first answer of every row's read
+  std::map<uint64_t, uint64_t> requested;
+  std::map<uint64_t, uint64_t> answered;
+  size_t most_open[2] = {0, 0};
+  for (int port = 0; port < 2; port++)
+    env.h.row[port].on_request = [&](const ReadBurst& burst, uint64_t cycle) {
+      const uint64_t offset = burst.address - table.base();
+      if (burst.address >= table.base() && offset < table.rows() * table.pitch())
+        requested.emplace(offset / table.pitch(), cycle);
+    };
+  env.h.cycle_hooks.push_back([&] {
+    size_t open[2] = {0, 0};
+    for (const auto& [row, cycle] : requested) {
+      if (answered.count(row)) continue;
+      const int port = mk::row_port(row);
+      if (env.h.row[port].outstanding_in(row_address(table, row), table.pitch()) == 0)
+        answered.emplace(row, env.h.cycle);
+      else
+        open[port]++;
+    }
+    for (int port = 0; port < 2; port++) most_open[port] = std::max(most_open[port], open[port]);
+  });
+
+  submit_scatter(env, table, {bag}, mk::kWeightedSum);
+  finish(env, "scatter_victim_busy");
+  env.h.cycle_hooks.pop_back();
+  clear_delays(env);
+  for (auto& port : env.h.row) port.on_request = nullptr;
+  expect_status(env, 0, mk::kStatusOk);
+
+  // the new row of each port opens only after one of the open rows has its data
+  for (uint32_t port = 0; port < 2; port++) {
+    const uint64_t row = fresh[port];
+    uint64_t first_answer = UINT64_MAX;
+    for (const auto& [open_row, cycle] : answered)
+      if (open_row != row && mk::row_port(open_row) == port) first_answer = std::min(first_answer, cycle);
+    if (!requested.count(row)) fail(format("scatter_victim_busy: row %llu was never read", (unsigned long long)row));
+    printf("scatter_victim_busy: port %u had %zu opening reads in flight at once, row %llu read at cycle %llu, "
+           "first open row answered at cycle %llu\n",
+           port, most_open[port], (unsigned long long)row, (unsigned long long)requested[row],
+           (unsigned long long)first_answer);
+    if (most_open[port] < destinations)
+      fail(format("scatter_victim_busy: port %u never had all %u opening reads in flight", port, destinations));
+    if (requested[row] <= first_answer)
+      fail(format("scatter_victim_busy: row %llu was read before any open row of port %u had its data",
+                  (unsigned long long)row, port));
+  }
+}
+
 // layouts
 
 // FP32 rows of 32 bytes and FP16 rows of 16 bytes, packed so that a beat holds rows of both ports.
@@ -290,6 +358,91 @@ void scatter_row_errors(Env& env, bool abort_rule) {
 
 void test_scatter_row_error_zero(Env& env) { scatter_row_errors(env, false); }
 void test_scatter_row_error_abort(Env& env) { scatter_row_errors(env, true); }
+
+// Row A closes for row C while AW is held, and C's opening read fails in the destination that A
+// left, so the error returns before A is written. A's second occurrence must start from A's write.
+void scatter_reuse_read_error(Env& env, uint32_t index, bool abort_rule) {
+  const char* name = "scatter_reuse_read_error";
+  const Table table = env.create_table(index, 64, 1024, mk::kFp32, 4096, Values::kSmall, false, 0, 4096);
+  const std::vector<uint64_t> rows = port_rows(0, 9);
+  const uint64_t reused = rows[0];
+  const uint64_t failing = rows[8];
+  std::vector<uint64_t> bag(rows.begin(), rows.end());
+  bag.push_back(reused);
+  add_error(env, error_at(row_address(table, failing) + 8, 2, false));
+
+  // cycles of the failing read's answer and of the reused row's first AW and B
+  uint64_t failing_requested = UINT64_MAX;
+  uint64_t failing_answered = UINT64_MAX;
+  uint64_t reused_address = UINT64_MAX;
+  uint64_t reused_response = UINT64_MAX;
+  RowWriteSubordinate& write = env.h.row_write[0];
+  const auto previous_address = write.on_address;
+  const auto previous_response = write.on_response;
+  env.h.row[0].on_request = [&](const ReadBurst& burst, uint64_t cycle) {
+    if (burst.address == row_address(table, failing) && failing_requested == UINT64_MAX) failing_requested = cycle;
+  };
+  write.on_address = [&](RowWriteBurst& burst, uint64_t cycle) {
+    if (previous_address) previous_address(burst, cycle);
+    if (burst.address == row_address(table, reused) && reused_address == UINT64_MAX) reused_address = cycle;
+  };
+  write.on_response = [&](const RowWriteBurst& burst, uint64_t cycle) {
+    if (previous_response) previous_response(burst, cycle);
+    if (burst.address == row_address(table, reused) && reused_response == UINT64_MAX) reused_response = cycle;
+  };
+  env.h.cycle_hooks.push_back([&] {
+    if (failing_requested != UINT64_MAX && failing_answered == UINT64_MAX &&
+        env.h.row[0].outstanding_in(row_address(table, failing), table.pitch()) == 0)
+      failing_answered = env.h.cycle;
+  });
+
+  // AW stays held until the failing read is answered, or for 3,000 cycles if it never comes
+  write.hold_address = true;
+  JobSpec spec = scatter_spec(table, {bag}, mk::kWeightedSum);
+  spec.abort_rule = abort_rule;
+  const uint32_t seq = submit(env, spec);
+  for (uint32_t cycle = 0; cycle < 3000 && failing_answered == UINT64_MAX; cycle++) env.h.step();
+  env.h.run(100);
+  write.hold_address = false;
+
+  if (abort_rule) {
+    finish(env, name);
+    expect_status(env, seq, mk::kStatusReadError);
+  } else {
+    env.wait_all();
+    const LogContents log = env.drain_log();
+    if (log.entries.size() != 1 || log.entries[0].code != mk::kLogRowRead || log.entries[0].seq != seq ||
+        log.entries[0].detail != row_address(table, failing))
+      fail(format("%s: expected one row read entry for 0x%llx, log holds %zu entries", name,
+                  (unsigned long long)row_address(table, failing), log.entries.size()));
+    env.check_all(false);
+    env.check_rows_written(name);
+    env.check_count_bytes(name);
+    report_traffic(env, name);
+    expect_status(env, seq, mk::kStatusOkFlagged);
+    if (env.record(seq).flagged_rows != 1)
+      fail(format("%s: FLAGGED_ROWS %u, expected 1", name, env.record(seq).flagged_rows));
+  }
+
+  env.h.cycle_hooks.pop_back();
+  env.h.row[0].on_request = nullptr;
+  write.on_address = previous_address;
+  write.on_response = previous_response;
+  clear_errors(env);
+  printf("%s: %s rule, failing read answered at cycle %llu, reused row AW at %llu and B at %llu\n", name,
+         abort_rule ? "abort" : "zero", (unsigned long long)failing_answered, (unsigned long long)reused_address,
+         (unsigned long long)reused_response);
+  if (failing_answered == UINT64_MAX) fail(format("%s: the failing read was never answered", name));
+  if (reused_response != UINT64_MAX && failing_answered >= reused_response)
+    fail(format("%s: the failing read was answered after the reused row's write had ended", name));
+  if (!abort_rule && reused_address == UINT64_MAX) fail(format("%s: the reused row was never written", name));
+}
+
+void test_scatter_reuse_read_error(Env& env) {
+  start(env);
+  scatter_reuse_read_error(env, 453, false);
+  scatter_reuse_read_error(env, 454, true);
+}
 
 // DECERR on bag 2's gradient, whose bag has indices in both ports, then SLVERR under the abort rule
 void test_scatter_gradient_error(Env& env) {
@@ -425,6 +578,52 @@ void test_scatter_abort_queue(Env& env) {
   submit_scatter(env, first, env.random_bags(10, 1, 10, first.rows()));
   finish(env, "scatter_abort_queue");
   expect_status(env, 3, mk::kStatusOk);
+}
+
+// The first bag names 20 rows of dimension 1,024 on port 0 whose reads wait 2,000 cycles, so the
+// bag cannot finish on the port, and the job is aborted once the bag's gradient is being read. Four
+// such jobs would leave all 64 gradient words claimed if an aborted bag kept its 16, so the job after
+// them would never start a bag.
+void test_scatter_abort_then_scatter(Env& env) {
+  start(env);
+  const char* name = "scatter_abort_then_scatter";
+  const Table table = env.create_table(456, 64, 1024, mk::kFp32, 4096, Values::kSmall, false, 0, 4096);
+  const std::vector<uint64_t> rows = port_rows(0, 20);
+  delay_rows(env, table, 0, table.rows(), 2000);
+
+  for (uint32_t round = 0; round < 4; round++) {
+    std::vector<uint64_t> first(rows.begin() + round, rows.end());
+    first.insert(first.end(), rows.begin(), rows.begin() + round);
+    const Bags bags = {first, std::vector<uint64_t>(first.begin(), first.begin() + 4)};
+    const mk::JobDescriptor descriptor = env.build_job(scatter_spec(table, bags, mk::kWeightedSum));
+    const uint64_t gradient = descriptor.gradient_address(0);
+    uint64_t gradient_requested = UINT64_MAX;
+    RowTraffic traffic(env);
+    const auto row_hook = env.h.row[0].on_request;
+    env.h.row[0].on_request = [&](const ReadBurst& burst, uint64_t cycle) {
+      row_hook(burst, cycle);
+      if (burst.address <= gradient && gradient < burst.address + 64ull * burst.beats &&
+          gradient_requested == UINT64_MAX)
+        gradient_requested = cycle;
+    };
+    const uint32_t seq = env.submit(descriptor);
+    env.h.run_until([&] { return gradient_requested != UINT64_MAX; }, 20000, "the first bag's gradient read");
+    env.h.run(100);
+
+    if (traffic.row_read(table, first.back()))
+      fail(format("%s: the first bag reached its last row before the abort", name));
+    const AbortResult result = env.abort_job(seq);
+    if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
+    finish(env, name);
+    expect_status(env, seq, mk::kStatusAborted);
+  }
+  clear_delays(env);
+
+  Bags next;
+  for (uint32_t b = 0; b < 24; b++) next.push_back({rows[b % rows.size()], rows[(b * 7 + 3) % rows.size()]});
+  const uint32_t after = submit_scatter(env, table, next, mk::kMean, mk::kOutFp16);
+  finish(env, name);
+  expect_status(env, after, mk::kStatusOk);
 }
 
 // jobs meeting on one table
@@ -686,17 +885,20 @@ const TestRegistration registrations[] = {
     {"scatter_alternating", test_scatter_alternating},
     {"scatter_same_row", test_scatter_same_row},
     {"scatter_close_recur", test_scatter_close_recur},
+    {"scatter_victim_busy", test_scatter_victim_busy},
     {"scatter_small_rows", test_scatter_small_rows},
     {"scatter_rows_4k", test_scatter_rows_4k},
     {"scatter_odd_rows", test_scatter_odd_rows},
     {"scatter_range", test_scatter_range},
     {"scatter_row_error_zero", test_scatter_row_error_zero},
     {"scatter_row_error_abort", test_scatter_row_error_abort},
+    {"scatter_reuse_read_error", test_scatter_reuse_read_error},
     {"scatter_gradient_error", test_scatter_gradient_error},
     {"scatter_invalid", test_scatter_invalid},
     {"scatter_abort_inflight", test_scatter_abort_inflight},
     {"scatter_abort_split", test_scatter_abort_split},
     {"scatter_abort_queue", test_scatter_abort_queue},
+    {"scatter_abort_then_scatter", test_scatter_abort_then_scatter},
     {"scatter_gather_order", test_scatter_gather_order},
     {"scatter_cache_stale", test_scatter_cache_stale},
     {"scatter_cache_toggle", test_scatter_cache_toggle},
