@@ -4,11 +4,16 @@ Malacky-EMB is a two-port embedding-bag gather and reduction engine in
 SystemVerilog. It takes jobs from a descriptor ring, reads the offset, index
 and weight arrays, gathers table rows over two 512-bit AXI4 read managers,
 reduces each bag in exact FP32 arithmetic and writes the pooled vectors and a
-completion record over a 256-bit AXI4 manager. Results are bit-exact against
-the specification and do not depend on memory timing.
+completion record over a 256-bit AXI4 manager. Scatter-add jobs run the same
+arrays backwards for training: each bag's gradient is scaled and added into
+every table row the bag names, and the rows are written back in place over
+write channels of the two row managers, atomic per row. Results are bit-exact
+against the specification and do not depend on memory timing.
 
-This is version 1.0. The `ID` register reads 0x4D4B0100, whose `VERSION_MAJOR`
-and `VERSION_MINOR` fields give 1.0.
+The `ID` register reads 0x4D4B0100, whose `VERSION_MAJOR` and `VERSION_MINOR`
+fields give 1.0. Scatter-add is built and passes its tests, but its own proof,
+mutants, coverage points, timing and power figures are not done yet (see the
+known issues), so the version has not moved.
 
 ```
               APB4                                   Q-Channel
@@ -33,7 +38,9 @@ and `VERSION_MINOR` fields give 1.0.
            +->|mk_row_cache|<-+   128 KB, 8 ways, shared
            |  +------------+  |
            |                  |   each port: mk_row_addr (window) -> mk_rob -> mk_unpack -> mk_reduce
-      m0_* 512-bit       m1_* 512-bit AXI4 read
+           |                  |   scatter-add: mk_row_addr -> mk_update_table -> ... -> mk_reduce
+      m0_* 512-bit       m1_* 512-bit      -> mk_row_writer
+      AXI4 read and write
 ```
 
 ## Features
@@ -64,6 +71,16 @@ and `VERSION_MINOR` fields give 1.0.
   rules per job (zero and flag, or abort), an error log and counters.
 - APB4 register block with a C header (`sw/include/mk_emb_regs.h`) and an
   AMBA Q-Channel that accepts only with nothing in flight.
+- Gradient scatter-add jobs (`CONTROL` bit 23) on FP32, FP16 and BF16 tables
+  with FP32, FP16 or BF16 gradients, in sum, weighted-sum and mean modes. Each
+  row is owned by the port given by the parity of its index and updated in
+  index order as `narrow(fma(c, g, row))`. A port holds up to 64 rows in an
+  update table backed by its accumulator, a 16 KB gradient buffer, and a row
+  writer that writes closed rows back in bursts split at 4 KB with up to 64
+  rows outstanding. A scatter-add job runs alone, invalidates the cache as it
+  starts and never uses the cache or the windows. Errors, aborts (every row
+  keeps a prefix of its updates), the rows-written counter and the Q-Channel
+  cover the write channels.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`, the
@@ -77,7 +94,7 @@ test plan in `doc/verification.rst` and the mutation table in
 | `rtl/` | package, interfaces, units, wrappers, `mk_emb.f` (design) and `mk_emb_chk.f` (bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the C++ top-level harness, its test lists and the reference model (`dv/tb`, `dv/model`), Python arithmetic checks (`dv/check`), coverage modules, exclusions and check (`dv/coverage`), mutants (`dv/mutants`) |
 | `formal/` | SymbiYosys proof of the reorder buffer's tag bookkeeping |
-| `model/` | Murphi models of the read protocol and the window and cache pipelines |
+| `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline |
 | `syn/` | OpenROAD flow configuration, constraints, flattening wrappers of units (`syn/wrap`), timing, layout report, gate-level and power scripts for ASAP7 |
 | `sw/` | register header |
 | `doc/` | specification and design documents (reStructuredText) |
@@ -113,14 +130,15 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | target | figure | measured by |
 |---|---|---|
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 97.3% and 96.9% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
+| Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.39%: idle stretch of `idle` 2.35 mW dynamic, steady stretch of `perf_fp16_d128` 597.2 mW (leakage 112 mW in both) | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner (worst slack +40.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (2,872 of 2,875), 99.8% of branches (1,197 of 1,200), 94 of 94 state-machine points, 141 of 141 cover points; toggles 88% in the control unit testbenches | coverage check in `make test` |
-| Reorder-buffer tag bookkeeping proved at 8 entries | six of eight groups proved unbounded, two undecided (known issues) | `make formal` |
-| Mutants killed, proved equivalent or waived (at most two) | 59 rows: 55 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Murphi models under five minutes | both models in 164 s within `make ci` (1,517,182 and 321,372 states, no error) | `make model` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,579 of 3,583), 99.7% of branches (1,480 of 1,484), 94 of 94 state-machine points, 158 of 158 cover points; toggles 89% in the control unit testbenches | coverage check in `make test` |
+| Reorder-buffer tag bookkeeping proved at 8 entries | eleven of thirteen groups proved unbounded, `pending` and `rows` undecided and checked from reset to a depth of 7 cycles, cover reaches all ten points (known issues) | `make formal` |
+| Mutants killed, proved equivalent or waived (at most two) | 58 rows: 54 killed, 3 proved equivalent, 1 waived; none drawn over the scatter-add RTL yet (known issues) | `make mutants` |
+| Murphi models under five minutes | four models, no error: `read_protocol` 1,517,182 states in 116 s, `pipeline` 321,372 in 34 s, `update_protocol` 1,719,329 in 39 s, `update_pipeline` 206,548 in 32 s, all four in 314 s within a `make ci` on a loaded machine | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
 port over the cycles from its first read request to its last beat.
@@ -137,6 +155,17 @@ port over the cycles from its first read request to its last beat.
 | FP16 dim 128, cache on, every lookup misses (`dr8_miss_bandwidth`) | 200 to 264 | 87.7% | 86.6% | at least 85% |
 | FP16 dim 128, cache on, Zipf rows, beats released to unpack (`perf_fp16_d128_cache`) | 200 to 264 | 95.6% | 95.8% | at least 85% |
 | FP32 dim 1,024, cache on, every lookup misses (`long_miss_rows`) | 200 to 264 | 87.6% | 86.9% | bursts of at most 16 beats, at most 24 cycles apart (longest 16, widest gap 17) |
+
+For scatter-add the figure counts the cycles with an R or a W handshake on a
+row port over the cycles from its first read or write request to its last
+data beat, measured on seed 1.
+
+| scatter-add case (test in `make test`) | port 0 | port 1 | bound |
+|---|---|---|---|
+| FP16 dim 128, FP32 gradients, shared bandwidth (`perf_scatter_fp16_d128`) | 97.9% | 97.4% | at least 80% |
+| the same with separate read and write bandwidth (`perf_scatter_fp16_d128_separate`) | 89.4% | 89.4% | reported |
+| Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64 (`perf_scatter_zipf`) | 75.6%, 0.687 row reads an index | 68.9%, 0.652 row reads an index | reported |
+| every index the same row (`perf_scatter_one_row`) | no traffic | 1,600 indices in 14,527 cycles, one row read and one row write | reported |
 
 | empty-bag case (test in `make test`) | cycles from doorbell to completion | bound |
 |---|---|---|
@@ -197,10 +226,12 @@ testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
 ran on the netlists, and each left a reset from X with every control output
 known.
 
-A clean-clone `.ci/run` of this release took 2,066 s (34 minutes) on an
-8-core machine with little else running: the models ended at 103 s, lint at
-159 s, elaboration at 180 s, the 59 mutants at 1,029 s and the tests, proof
-tasks and coverage check at 2,063 s, all in one make.
+A clean-clone `.ci/run` took 1,666 s (27 minutes 46 seconds) on an 8-core
+machine with one other three-core job running: the models ended at 90 s, lint
+at 116 s, elaboration at 161 s, the 58 mutants at 865 s and the 245 tests,
+proof tasks and checks with the coverage check at 1,666 s, all in one make.
+That run had the exclusion of one moved line stale and the three newest
+scatter-add tests not yet in, both since run on their own.
 
 ## Known issues
 
@@ -213,16 +244,19 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Layout of the top level and of most units | The full design has 3.31 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25%, and `mk_job_engine` (38,969 cells) was not started, for lack of time. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's 40.5 ps of setup margin is not confirmed after placement. |
 | Hold at the fast corner before placement | The full netlist misses hold by 2 ps on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
 | Gate-level checks of the full netlist | The 3.31-million-cell netlist was not simulated. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
-| Timing of this release's RTL | `make synth` and `make timing` were last run before the divider bypass of the output writer, the drain-tile record of the reduction datapath, the empty-bag path and the table RAM clock gate. |
-| Power measured on slightly older RTL | See the note under the measured results. Only 1% to 15% of the leaf pins of a part (74% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
-| Reorder-buffer proof | The `pending` and `reads` groups of `make formal` (each unwritten beat slot waiting in exactly one place, reservations, runs and lookup rows inside their regions) do not finish within the 840-second limit of a task, and the cover task reaches eight of ten points within it (all ten once in 15 minutes with yices). The checks group, which proves the customer's properties, is proved only under the undecided groups. The three tasks are listed in `dv/known_failures.txt`. |
-| `make formal` time | The proof takes more than the 15-minute aim on a loaded machine, because each task builds the model in the Yosys front end again. |
-| CI time | `make ci` took 34 minutes on 8 cores, within the 40-minute aim for this release but above the customer's 30-minute aim for CI, and an earlier run beside a layout took about 47 minutes. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 14-minute limit and the 59 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
+| Timing of the current RTL | `make synth` and `make timing` were last run before the divider bypass of the output writer, the drain-tile record of the reduction datapath, the empty-bag path, the table RAM clock gate and all of scatter-add (update table, gradient buffer, rounding stage, row writer, streamer and job engine changes). No scatter-add path has been timed. The streamer's longest new path runs from a port's `record_ready` through its record queues to the index-queue pop and is a few gates longer than the gather path. |
+| Power measured on older RTL | `make power` has not been run with scatter-add, so the idle figure does not include the gradient buffer and row writer, and no scatter-add busy figure exists. See also the note under the measured results. Only 1% to 15% of the leaf pins of a part (74% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
+| Reorder-buffer proof | The `pending` group of `make formal` (a beat slot is held on one side of the port, by some place while it is owned and unwritten and by none otherwise) and the `rows` group (every row of the lookup queue is a whole allocated region with an entry of its own) do not finish within the 600-second limit of their tasks, after splitting by slot and by side, cutting data and upper address bits in the harness, and trying bitwuzla, yices, boolector and abc pdr. `formal_bounded` checks both from reset to a depth of 7 cycles with abc bmc3. The checks group, which proves the customer's properties, and the rows group are proved only under the undecided ones. The two tasks are listed in `dv/known_failures.txt`. |
+| `make formal` time | About 16 minutes of wall time with three tasks at a time on a loaded machine, 2,750 s of task time in all. On 8 cores the two 600-second tasks set its length, so about 11 minutes are expected, but that was not measured alone. |
+| Scatter-add closure not done | The update table's bookkeeping has no SymbiYosys proof yet (its properties run as concurrent assertions in Verilator only), no mutant rows are drawn over the scatter-add RTL, and the update table's and row writer's own cover points (join, open, wait on a closing row, close on demand and at the end of stream, the row across 4 KB) are not written as cover modules, so the coverage check does not count them. The version therefore stays 1.0. |
+| Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `check_scatter.py --rtl` reads rows dumped from an RTL run, but no test writes such a dump yet. |
+| End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
+| Gather model's log source for row read errors | The reference model logs every gather row read error as port 0, and the harness does not compare the source of that code. |
+| CI time | `make ci` took 27 minutes 46 seconds on 8 cores, within the customer's 30-minute aim, with little margin. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 10-minute limit and the 58 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
 | Reads of rows already in the reorder buffer after an abort | A row that holds a reorder-buffer entry when its job is aborted, and whose read waits for `arready` or a cache lookup, is still read, as the specification states. |
 | A non-mean bag behind a mean bag waits | A chunk that skips the dividers waits until no mean chunk is ahead, so a bag that follows a mean bag can wait up to 15 cycles. |
-| Empty-bag paths left in the ports | Empty bags now go from the index streamer to the output writer, so the empty-bag handling of the row address generator (`head_empty`, `discard_empty`) and the empty-bag queue of the reduction datapath are reached only by their unit testbenches, which still send empty bags. They were not removed in this release. |
 | Row errors on discarded rows | A row of an already aborted job is discarded without a log entry, as the specification states. |
 | Gated clocks in Verilator | With two chained clock gates in one lane group, Verilator 5.052 misordered a transfer in one earlier build. Lane groups keep one gate each. |
