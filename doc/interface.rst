@@ -1055,8 +1055,9 @@ index of that row is flagged and the row is unchanged, whatever the timing.
 An abort of a scatter-add job, by software or by the abort rule, stops new
 reads and new row writes. Rows held in the ports are dropped without being
 written. Reads already issued complete and their data is discarded. Row writes
-already started complete: once the first burst of a row has been issued, the
-rest of that row is written too, even after the abort. This is the one
+already started complete: once the first burst of a row has been issued
+(its ``awvalid`` asserted, which AXI does not let the block withdraw), that
+burst and the rest of the row are written too, even after the abort. This is the one
 exception to the rule that an aborted job issues no new write, and it applies
 to a row split at 4 KB. The completion record is written once neither port
 has a read or a write of the job outstanding. After an aborted job every row
