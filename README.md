@@ -226,12 +226,10 @@ testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
 ran on the netlists, and each left a reset from X with every control output
 known.
 
-A clean-clone `.ci/run` took 1,666 s (27 minutes 46 seconds) on an 8-core
-machine with one other three-core job running: the models ended at 90 s, lint
-at 116 s, elaboration at 161 s, the 58 mutants at 865 s and the 245 tests,
-proof tasks and checks with the coverage check at 1,666 s, all in one make.
-That run had the exclusion of one moved line stale and the three newest
-scatter-add tests not yet in, both since run on their own.
+A clean-clone `.ci/run` took 1,734 s (28 minutes 54 seconds) on an 8-core
+machine with little else running: the models ended at 93 s, lint at 111 s,
+elaboration at 166 s, the 58 mutants at 1,088 s and the 248 tests, proof tasks
+and checks with the coverage check at 1,732 s, all in one make.
 
 ## Known issues
 
@@ -252,7 +250,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `check_scatter.py --rtl` reads rows dumped from an RTL run, but no test writes such a dump yet. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Gather model's log source for row read errors | The reference model logs every gather row read error as port 0, and the harness does not compare the source of that code. |
-| CI time | `make ci` took 27 minutes 46 seconds on 8 cores, within the customer's 30-minute aim, with little margin. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 10-minute limit and the 58 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
+| CI time | `make ci` took 28 minutes 54 seconds on 8 cores, within the customer's 30-minute aim, with little margin. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 10-minute limit and the 58 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
