@@ -63,6 +63,7 @@ rtl/port/mk_row_writer.sv
 rtl/ctrl/mk_ctl_axi.sv
 rtl/ctrl/mk_index_streamer.sv
 rtl/ctrl/mk_index_streamer_fetch.sv
+rtl/ctrl/mk_index_streamer_range.sv
 rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv

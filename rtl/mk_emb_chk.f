@@ -1,6 +1,7 @@
 rtl/ctrl/mk_ctl_axi_chk.sv
 rtl/ctrl/mk_index_streamer_chk.sv
 rtl/ctrl/mk_index_streamer_fetch_chk.sv
+rtl/ctrl/mk_index_streamer_range_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv

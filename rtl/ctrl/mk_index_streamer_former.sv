@@ -189,19 +189,11 @@ module mk_index_streamer_former
   logic target;
   logic target_free;
   logic is_weighted;
-  logic [1:0] available;
-  logic [1:0] limit;
 
   assign current = bags_q[0];
   assign target = current.port;
   assign target_free = record_valid_q[target] == 2'b00 || record_ready[target];
   assign is_weighted = weighted[current.slot];
-  assign available = is_weighted && weight_count < index_count ? weight_count : index_count;
-
-  always_comb begin
-    limit = available;
-    if (current.remaining == bag_count_t'(1) && available == 2'd2) limit = 2'd1;
-  end
 
   function automatic index_record_t make_record(logic [ROW_COUNT_WIDTH-1:0] row,
                                                 logic [31:0] weight, logic flagged, logic last);
@@ -216,90 +208,62 @@ module mk_index_streamer_former
       terminate: 1'b1
   };
 
+  logic [1:0] take;
+  logic [1:0] flagged;
+  logic finished;
+  logic ended;
   logic [1:0] load;
   index_record_t lane0;
   index_record_t lane1;
-  logic [1:0] take;
-  logic finished;
-  logic [1:0] flag_count;
   logic [1:0][31:0] weights;
 
   assign weights[0] = is_weighted ? weight_entry[0] : WEIGHT_ONE;
   assign weights[1] = is_weighted ? weight_entry[1] : WEIGHT_ONE;
 
-  // one log entry a cycle, so two out-of-range indices go in separate cycles
-  always_comb begin
-    logic [1:0] count;
-    logic flag0;
-    logic flag1;
+  mk_index_streamer_range u_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bag_valid(bag_count_q != '0),
+      .bag_slot(current.slot),
+      .remaining(current.remaining),
+      .weighted(is_weighted),
+      .range_abort(range_abort[current.slot]),
+      .stop(stop[current.slot]),
+      .output_free(target_free),
+      .index_count(index_count),
+      .index_entry(index_entry),
+      .index_flag(index_flag),
+      .weight_count(weight_count),
+      .take(take),
+      .weight_pop(weight_pop),
+      .flagged(flagged),
+      .finished(finished),
+      .rows_flagged(rows_flagged),
+      .log_free(log_free),
+      .range_valid(range_valid),
+      .range_stop(range_stop),
+      .range_slot(range_slot),
+      .range_index(range_index)
+  );
 
-    load = 2'b00;
-    lane0 = TERMINATE_RECORD;
-    lane1 = TERMINATE_RECORD;
-    take = 2'd0;
-    finished = 1'b0;
-    flag_count = 2'd0;
-    range_valid = 1'b0;
-    range_stop = 1'b0;
-    range_index = index_entry[0];
+  // a stopped or cut bag ends in a terminate record behind the indices taken
+  assign ended = range_stop || (bag_count_q != '0 && target_free && stop[current.slot]);
+  assign load = {ended ? take == 2'd1 : take == 2'd2, take != '0 || ended};
 
-    count = limit;
-    flag0 = count >= 2'd1 && index_flag[0];
-    flag1 = count == 2'd2 && index_flag[1];
-    if (flag0 && flag1) begin
-      count = 2'd1;
-      flag1 = 1'b0;
-    end
-    if ((flag0 || flag1) && !log_free) begin
-      count = flag0 ? 2'd0 : 2'd1;
-      flag0 = 1'b0;
-      flag1 = 1'b0;
-    end
+  assign lane0 = take != '0 ? make_record(
+      index_entry[0][ROW_COUNT_WIDTH-1:0],
+      weights[0],
+      flagged[0],
+      current.remaining == bag_count_t'(1)
+  ) : TERMINATE_RECORD;
+  assign lane1 = take != '0 && !ended ? make_record(
+      index_entry[1][ROW_COUNT_WIDTH-1:0],
+      weights[1],
+      flagged[1],
+      current.remaining == bag_count_t'(2)
+  ) : TERMINATE_RECORD;
 
-    if (bag_count_q != '0 && target_free) begin
-      if (stop[current.slot]) begin
-        load = 2'b01;
-        finished = 1'b1;
-      end else if (count != '0) begin
-        if (range_abort[current.slot] && (flag0 || flag1)) begin
-          range_valid = 1'b1;
-          range_stop = 1'b1;
-          finished = 1'b1;
-          if (flag0) begin
-            load = 2'b01;
-          end else begin
-            load = 2'b11;
-            lane0 = make_record(index_entry[0][ROW_COUNT_WIDTH-1:0], weights[0], 1'b0, 1'b0);
-            take = 2'd1;
-            range_index = index_entry[1];
-          end
-        end else begin
-          load = count == 2'd2 ? 2'b11 : 2'b01;
-          lane0 = make_record(
-            index_entry[0][ROW_COUNT_WIDTH-1:0],
-            weights[0],
-            flag0,
-            current.remaining == bag_count_t'(1)
-          );
-          lane1 = make_record(
-            index_entry[1][ROW_COUNT_WIDTH-1:0],
-            weights[1],
-            flag1,
-            current.remaining == bag_count_t'(2)
-          );
-          take = count;
-          finished = current.remaining == bag_count_t'(count);
-          range_valid = flag0 || flag1;
-          range_index = flag0 ? index_entry[0] : index_entry[1];
-          flag_count = 2'(flag0) + 2'(flag1);
-        end
-      end
-    end
-  end
-
-  assign range_slot = current.slot;
-  assign index_pop  = take;
-  assign weight_pop = is_weighted ? take : 2'd0;
+  assign index_pop = take;
 
   // record registers
   for (genvar port = 0; port < 2; port++) begin : g_record
@@ -354,12 +318,10 @@ module mk_index_streamer_former
   // accounting
   always_comb begin
     bags_sent = '0;
-    rows_flagged = '0;
     for (int port = 0; port < 2; port++) begin
       if (header_accept[port]) bags_sent[header_q[port].slot] += 2'd1;
     end
     if (empty_accept) bags_sent[empty_q.slot] += 2'd1;
-    rows_flagged[current.slot] = flag_count;
   end
 
   // work of each slot still in this unit

@@ -16,10 +16,6 @@ module mk_index_streamer_former_chk
     input logic        [          1:0] bag_count,
     input logic                        push,
     input logic                        finished,
-    input logic        [          1:0] take,
-    input logic        [          1:0] index_count,
-    input logic        [          1:0] weight_pop,
-    input logic        [          1:0] weight_count,
     input logic                        count_pop,
     input logic                        count_valid,
     input bag_count_t                  remaining,
@@ -62,13 +58,12 @@ module mk_index_streamer_former_chk
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       finished |-> bag_count != '0 && load != 2'b00);
 
-  entries_available :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      take <= index_count && weight_pop <= weight_count && (!count_pop || count_valid));
+  counts_available :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_pop |-> count_valid);
 
-  records_within_bag :
+  open_bags_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      bag_count != '0 |-> remaining != '0 && bag_count_t'(take) <= remaining);
+      bag_count != '0 |-> remaining != '0);
 
 endmodule
 
@@ -88,10 +83,6 @@ bind mk_index_streamer_former mk_index_streamer_former_chk u_mk_index_streamer_f
     .bag_count(bag_count_q),
     .push(push),
     .finished(finished),
-    .take(take),
-    .index_count(index_count),
-    .weight_pop(weight_pop),
-    .weight_count(weight_count),
     .count_pop(count_pop),
     .count_valid(count_valid),
     .remaining(current.remaining),

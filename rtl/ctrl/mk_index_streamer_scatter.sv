@@ -281,42 +281,50 @@ module mk_index_streamer_scatter
     end
   end
 
-  // index intake, one bag at a time, with the former's range and log rules
+  // index intake, one bag at a time
   group_t stage_q;
   logic stage_valid;
   logic stage_free;
   logic stage_load;
   group_t group;
-  logic [1:0] available;
-  logic [1:0] limit;
-  logic [1:0] flag_count;
+  logic [1:0] flagged;
   logic [1:0][31:0] coefficients;
 
-  assign available = job_weighted && weight_count < index_count ? weight_count : index_count;
   assign coefficients[0] = job_weighted ? weight_entry[0] : current.coefficient;
   assign coefficients[1] = job_weighted ? weight_entry[1] : current.coefficient;
 
-  always_comb begin
-    limit = available;
-    if (remaining == bag_count_t'(1) && available == 2'd2) limit = 2'd1;
-  end
+  mk_index_streamer_range u_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bag_valid(current_valid),
+      .bag_slot(job_slot),
+      .remaining(remaining),
+      .weighted(job_weighted),
+      .range_abort(job_range_abort),
+      .stop(current.stream_end || stop[job_slot]),
+      .output_free(stage_free),
+      .index_count(index_count),
+      .index_entry(index_entry),
+      .index_flag(index_flag),
+      .weight_count(weight_count),
+      .take(take),
+      .weight_pop(weight_pop),
+      .flagged(flagged),
+      .finished(finished),
+      .rows_flagged(rows_flagged),
+      .log_free(log_free),
+      .range_valid(range_valid),
+      .range_stop(range_stop),
+      .range_slot(range_slot),
+      .range_index(range_index)
+  );
 
+  // flagged indices are dropped here, and a bag cut by a stop or an abort ends with what it took
   always_comb begin
-    logic [1:0] count;
-    logic flag0;
-    logic flag1;
-
-    stage_load = 1'b0;
-    take = 2'd0;
-    finished = 1'b0;
-    flag_count = 2'd0;
-    range_valid = 1'b0;
-    range_stop = 1'b0;
-    range_index = index_entry[0];
     group = '{
         stream_end: current.stream_end,
-        bag_end: 1'b0,
-        valid: 2'b00,
+        bag_end: finished,
+        valid: {take == 2'd2 && !flagged[1], take != '0 && !flagged[0]},
         port: {row_port(index_entry[1]), row_port(index_entry[0])},
         row: {index_entry[1][ROW_COUNT_WIDTH-1:0], index_entry[0][ROW_COUNT_WIDTH-1:0]},
         coefficient: coefficients,
@@ -324,59 +332,10 @@ module mk_index_streamer_scatter
         count: current.count,
         output_address: current.output_address
     };
-
-    count = limit;
-    flag0 = count >= 2'd1 && index_flag[0];
-    flag1 = count == 2'd2 && index_flag[1];
-    if (flag0 && flag1) begin
-      count = 2'd1;
-      flag1 = 1'b0;
-    end
-    if ((flag0 || flag1) && !log_free) begin
-      count = flag0 ? 2'd0 : 2'd1;
-      flag0 = 1'b0;
-      flag1 = 1'b0;
-    end
-
-    if (current_valid && stage_free) begin
-      if (current.stream_end || stop[job_slot]) begin
-        stage_load = 1'b1;
-        finished = 1'b1;
-        group.bag_end = 1'b1;
-      end else if (count != '0) begin
-        if (job_range_abort && (flag0 || flag1)) begin
-          range_valid = 1'b1;
-          range_stop = 1'b1;
-          finished = 1'b1;
-          stage_load = 1'b1;
-          group.bag_end = 1'b1;
-          if (!flag0) begin
-            take = 2'd1;
-            group.valid = 2'b01;
-            range_index = index_entry[1];
-          end
-        end else begin
-          take = count;
-          finished = remaining == bag_count_t'(count);
-          group.valid = {count == 2'd2 && !flag1, !flag0};
-          group.bag_end = finished;
-          stage_load = group.valid != 2'b00 || finished;
-          range_valid = flag0 || flag1;
-          range_index = flag0 ? index_entry[0] : index_entry[1];
-          flag_count = 2'(flag0) + 2'(flag1);
-        end
-      end
-    end
   end
 
+  assign stage_load = group.valid != 2'b00 || finished;
   assign index_pop  = take;
-  assign weight_pop = job_weighted ? take : 2'd0;
-  assign range_slot = job_slot;
-
-  always_comb begin
-    rows_flagged = '0;
-    rows_flagged[job_slot] = flag_count;
-  end
 
   // port queues, which hold back the newest record of a bag until its successor or the bag end
   // is known, so that the last record for each port carries last

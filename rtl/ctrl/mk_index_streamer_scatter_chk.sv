@@ -1,43 +1,33 @@
-module mk_index_streamer_scatter_chk
-  import mk_pkg::*;
-#(
+module mk_index_streamer_scatter_chk #(
     parameter int unsigned BAG_DEPTH = 16,
     parameter int unsigned RECORD_DEPTH = 4,
     parameter int unsigned DIVIDE_LATENCY = 15
 ) (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       loaded,
-    input logic                                                       ended,
-    input logic                                                       job_done,
-    input logic       [        JOB_SLOTS-1:0]                         stop,
-    input slot_t                                                      job_slot,
-    input logic       [  $clog2(BAG_DEPTH):0]                         bag_used,
-    input logic                                                       bag_pop,
-    input logic                                                       bag_push,
-    input logic       [        BAG_DEPTH-1:0]                         bag_ready,
-    input logic       [$clog2(BAG_DEPTH)-1:0]                         bag_read,
-    input logic       [     DIVIDE_LATENCY:0]                         divide_valid,
-    input logic       [$clog2(BAG_DEPTH)-1:0]                         divided_entry,
-    input logic                                                       current_valid,
-    input bag_count_t                                                 remaining,
-    input logic       [                  1:0]                         take,
-    input logic       [                  1:0]                         index_count,
-    input logic       [                  1:0]                         weight_pop,
-    input logic       [                  1:0]                         weight_count,
-    input logic                                                       count_pop,
-    input logic                                                       count_valid,
-    input logic                                                       stage_load,
-    input logic                                                       stage_free,
-    input logic                                                       stage_consume,
-    input logic                                                       stage_bag_end,
-    input logic       [                  1:0]                         seen,
-    input logic       [                  1:0][                   1:0] incoming,
-    input logic       [                  1:0][$clog2(RECORD_DEPTH):0] queue_used,
-    input logic       [                  1:0][                   1:0] queue_pop,
-    input logic       [                  1:0]                         first_popped,
-    input logic       [                  1:0][                   2:0] headers_ahead,
-    input logic       [                  1:0]                         header_accept
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 loaded,
+    input logic                                                 ended,
+    input logic                                                 job_done,
+    input logic [  $clog2(BAG_DEPTH):0]                         bag_used,
+    input logic                                                 bag_pop,
+    input logic                                                 bag_push,
+    input logic [        BAG_DEPTH-1:0]                         bag_ready,
+    input logic [$clog2(BAG_DEPTH)-1:0]                         bag_read,
+    input logic [     DIVIDE_LATENCY:0]                         divide_valid,
+    input logic [$clog2(BAG_DEPTH)-1:0]                         divided_entry,
+    input logic                                                 count_pop,
+    input logic                                                 count_valid,
+    input logic                                                 stage_load,
+    input logic                                                 stage_free,
+    input logic                                                 stage_consume,
+    input logic                                                 stage_bag_end,
+    input logic [                  1:0]                         seen,
+    input logic [                  1:0][                   1:0] incoming,
+    input logic [                  1:0][$clog2(RECORD_DEPTH):0] queue_used,
+    input logic [                  1:0][                   1:0] queue_pop,
+    input logic [                  1:0]                         first_popped,
+    input logic [                  1:0][                   2:0] headers_ahead,
+    input logic [                  1:0]                         header_accept
 );
 
   logic armed;
@@ -64,11 +54,6 @@ module mk_index_streamer_scatter_chk
       job_done |-> loaded && ended && !bag_push);
 
   // index intake
-  takes_within_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      take != '0 |-> current_valid && bag_count_t'(take) <= remaining &&
-      take <= index_count && weight_pop <= weight_count && !stop[job_slot]);
-
   counts_available :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) count_pop |-> count_valid);
 
@@ -107,8 +92,6 @@ bind mk_index_streamer_scatter mk_index_streamer_scatter_chk #(
     .loaded(loaded),
     .ended(ended),
     .job_done(job_done),
-    .stop(stop),
-    .job_slot(job_slot),
     .bag_used(bag_used),
     .bag_pop(bag_pop),
     .bag_push(bag_push),
@@ -116,12 +99,6 @@ bind mk_index_streamer_scatter mk_index_streamer_scatter_chk #(
     .bag_read(bag_read),
     .divide_valid(divide_valid),
     .divided_entry(divide_entry[mk_fp_pkg::DIVIDE_LATENCY]),
-    .current_valid(current_valid),
-    .remaining(remaining),
-    .take(take),
-    .index_count(index_count),
-    .weight_pop(weight_pop),
-    .weight_count(weight_count),
     .count_pop(count_pop),
     .count_valid(count_valid),
     .stage_load(stage_load),

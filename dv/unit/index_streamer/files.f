@@ -16,11 +16,13 @@ rtl/fp/mk_fp_divide.sv
 rtl/ctrl/mk_index_streamer_fetch.sv
 rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv
+rtl/ctrl/mk_index_streamer_range.sv
 rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
 rtl/ctrl/mk_index_streamer.sv
 rtl/ctrl/mk_index_streamer_fetch_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
+rtl/ctrl/mk_index_streamer_range_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv
 rtl/ctrl/mk_index_streamer_chk.sv
