@@ -546,6 +546,11 @@ since moved into ``mk_fp_normalize``, the normalize and round stage that
 ``mk_fp_dequant`` and ``mk_fp_fma`` share, so the row names the same line
 there. The mutant now reaches both units, and ``fp_misc`` still kills it.
 
+The range arbitration of the gather bag former and of the scatter-add path
+moved into ``mk_index_streamer_range``. No row was drawn on the moved lines, so
+no row followed them into the new file, and M51 follows its line to its new
+number in ``mk_index_streamer_former``.
+
 M49 woke the output writer only when both ports offered a closed bag in the
 same cycle. The writer's busy flag, which the power controller ORs with the wake
 term, already held both drain valids, so the enable could not change and no
