@@ -109,7 +109,12 @@ The streamer reads the offset, index and weight arrays as three in-order
 streams on their own AXI IDs, with about 8 KB of reads in flight so that 264
 cycles of latency are covered at two indices a cycle. It forms bags from
 consecutive offsets, checks two indices a cycle against the table's row count
-and sends each bag whole to the port with fewer queued rows. A bag header
+and sends each bag whole to the port with fewer queued rows. The gather bag
+former and the scatter-add path take their indices through one range unit
+(``mk_index_streamer_range``). It reports at most one out-of-range index a
+cycle to the error log, and none while an array or offset error waits for the
+log, so a flagged index that cannot be reported is held for a later cycle.
+Under the abort rule it ends the bag ahead of the flagged index. A bag header
 carries the slot, bag number, index count and output address, computed by
 adding the stride once per bag. An empty bag needs no row, so its header goes
 to the output writer on a bag interface of its own and never waits in a port
