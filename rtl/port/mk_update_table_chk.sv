@@ -1,10 +1,13 @@
 module mk_update_table_chk
   import mk_pkg::*;
 #(
-    parameter  int unsigned DESTINATION_COUNT = DESTINATIONS,
-    parameter  int unsigned CLOSING_COUNT     = CLOSING_ROWS,
-    parameter  int unsigned COUNT_WIDTH       = 10,
-    localparam int unsigned RING_WIDTH        = GRADIENT_WORD_WIDTH + 1
+    parameter  int unsigned DESTINATION_COUNT   = DESTINATIONS,
+    parameter  int unsigned CLOSING_COUNT       = CLOSING_ROWS,
+    parameter  int unsigned COUNT_WIDTH         = 10,
+    parameter  int unsigned QUEUE_DEPTH         = 2,
+    localparam int unsigned RING_WIDTH          = GRADIENT_WORD_WIDTH + 1,
+    localparam int unsigned QUEUE_POINTER_WIDTH = QUEUE_DEPTH > 1 ? $clog2(QUEUE_DEPTH) : 1,
+    localparam int unsigned REQUEST_WIDTH       = $bits(row_request_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,16 +26,232 @@ module mk_update_table_chk
     input destination_t done_destination,
     input logic written_valid,
     input closing_t written_closing,
+    input logic [JOB_SLOTS-1:0] port_done,
     input logic [DESTINATION_COUNT-1:0] destination_valid,
     input address_t destination_address[DESTINATION_COUNT],
     input logic [COUNT_WIDTH-1:0] destination_count[DESTINATION_COUNT],
     input logic [CLOSING_COUNT-1:0] closing_valid,
     input address_t closing_address[CLOSING_COUNT],
-    input logic occurrence_push,
+    input logic [QUEUE_DEPTH-1:0][REQUEST_WIDTH-1:0] queue_entries,
+    input logic [QUEUE_POINTER_WIDTH-1:0] queue_read,
+    input logic [QUEUE_POINTER_WIDTH:0] queue_count,
     input logic close_push,
     input logic action_leave,
     input logic [RING_WIDTH-1:0] gradient_bags
 );
+
+  typedef logic [COUNT_WIDTH:0] steps_t;
+
+  logic step_issued;
+  logic open_issued;
+  logic close_taken;
+  logic job_done;
+
+  assign step_issued = row_valid && row_ready &&
+      (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_JOIN);
+  assign open_issued = row_valid && row_ready && request.scatter.kind == ENTRY_OPEN;
+  assign close_taken = close_valid && close_ready;
+  assign job_done = port_done != '0;
+
+  // steps per destination, waiting in the request queue or issued and not yet written
+  logic [QUEUE_POINTER_WIDTH:0] queued[DESTINATION_COUNT];
+  logic [COUNT_WIDTH-1:0] issued[DESTINATION_COUNT];
+
+  // only the scatter fields of a queued request are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_request_t queue_request[QUEUE_DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) queued[d] = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      int unsigned index;
+      index = 32'(queue_read) + 32'(k);
+      if (index >= QUEUE_DEPTH) index = index - QUEUE_DEPTH;
+      queue_request[k] = row_request_t'(queue_entries[index]);
+      for (int d = 0; d < DESTINATION_COUNT; d++) begin
+        if (32'(k) < 32'(queue_count) &&
+            queue_request[k].scatter.destination == destination_t'(d) &&
+            (queue_request[k].scatter.kind == ENTRY_OPEN ||
+             queue_request[k].scatter.kind == ENTRY_JOIN)) begin
+          queued[d] = queued[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (!rst_n) begin
+        issued[d] <= '0;
+      end else begin
+        issued[d] <= issued[d] +
+            COUNT_WIDTH'(step_issued && request.scatter.destination == destination_t'(d)) -
+            COUNT_WIDTH'(occurrence_done && done_destination == destination_t'(d));
+      end
+    end
+  end
+
+  // rows whose close is pending or whose last write response has not come
+  logic [CLOSING_COUNT-1:0] write_pending;
+  address_t write_row[CLOSING_COUNT];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (!rst_n) begin
+        write_pending[c] <= 1'b0;
+      end else if (close_taken && close_request.closing == closing_t'(c)) begin
+        write_pending[c] <= 1'b1;
+      end else if (written_valid && written_closing == closing_t'(c)) begin
+        write_pending[c] <= 1'b0;
+      end
+      if (close_taken && close_request.closing == closing_t'(c)) begin
+        write_row[c] <= close_request.address;
+      end
+    end
+  end
+
+  function automatic logic under_write(address_t address);
+    logic found;
+    found = close_valid && close_request.address == address;
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (write_pending[c] && write_row[c] == address) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // accumulator words claimed by an open and freed by the close of the destination or the end
+  // of the job
+  logic [DESTINATION_COUNT-1:0] owned;
+  acc_word_t owned_base[DESTINATION_COUNT];
+  logic [4:0] owned_words[DESTINATION_COUNT];
+  logic [4:0] request_words;
+
+  assign request_words = bag_words(request_dim);
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (!rst_n || job_done) begin
+        owned[d] <= 1'b0;
+      end else if (open_issued && request.scatter.destination == destination_t'(d)) begin
+        owned[d] <= 1'b1;
+      end else if (close_taken && close_request.destination == destination_t'(d)) begin
+        owned[d] <= 1'b0;
+      end
+      if (open_issued && request.scatter.destination == destination_t'(d)) begin
+        owned_base[d]  <= request.bag;
+        owned_words[d] <= request_words;
+      end
+    end
+  end
+
+  // violations, one flag per property
+  logic row_in_two_destinations;
+  logic open_row_closing;
+  logic row_in_two_closing;
+  logic count_mismatch;
+  logic closed_in_flight;
+  logic closing_row_read;
+  logic closing_row_opened;
+  logic words_claimed_twice;
+  logic words_used_unowned;
+  logic words_freed_unowned;
+
+  always_comb begin
+    row_in_two_destinations = 1'b0;
+    open_row_closing = 1'b0;
+    row_in_two_closing = 1'b0;
+    closing_row_opened = 1'b0;
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      for (int j = d + 1; j < DESTINATION_COUNT; j++) begin
+        if (destination_valid[d] && destination_valid[j] &&
+            destination_address[d] == destination_address[j]) begin
+          row_in_two_destinations = 1'b1;
+        end
+      end
+      for (int c = 0; c < CLOSING_COUNT; c++) begin
+        if (destination_valid[d] && closing_valid[c] &&
+            destination_address[d] == closing_address[c]) begin
+          open_row_closing = 1'b1;
+        end
+      end
+      if (destination_valid[d] && under_write(destination_address[d])) closing_row_opened = 1'b1;
+    end
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      for (int k = c + 1; k < CLOSING_COUNT; k++) begin
+        if (closing_valid[c] && closing_valid[k] && closing_address[c] == closing_address[k]) begin
+          row_in_two_closing = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    count_mismatch   = 1'b0;
+    closed_in_flight = 1'b0;
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (steps_t'(destination_count[d]) != steps_t'(issued[d]) + steps_t'(queued[d])) begin
+        count_mismatch = 1'b1;
+      end
+      if (close_valid && close_request.destination == destination_t'(d) &&
+          (issued[d] != '0 || queued[d] != '0)) begin
+        closed_in_flight = 1'b1;
+      end
+    end
+  end
+
+  assign closing_row_read = row_valid && request.scatter.kind == ENTRY_OPEN && under_write(
+      request.address
+  );
+
+  always_comb begin
+    words_claimed_twice = open_issued && 32'(request.bag) + 32'(request_words) > ACC_WORDS;
+    words_used_unowned  = 1'b0;
+    words_freed_unowned = 1'b0;
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (open_issued && owned[d] &&
+          32'(request.bag) < 32'(owned_base[d]) + 32'(owned_words[d]) &&
+          32'(owned_base[d]) < 32'(request.bag) + 32'(request_words)) begin
+        words_claimed_twice = 1'b1;
+      end
+      if (row_valid && request.scatter.kind == ENTRY_JOIN &&
+          request.scatter.destination == destination_t'(d) &&
+          (!owned[d] || request.bag != owned_base[d])) begin
+        words_used_unowned = 1'b1;
+      end
+      if (close_taken && close_request.destination == destination_t'(d) &&
+          (!owned[d] || close_request.base != owned_base[d] ||
+           close_request.words != owned_words[d])) begin
+        words_freed_unowned = 1'b1;
+      end
+    end
+    if (row_valid && request.scatter.kind == ENTRY_JOIN &&
+        32'(request.scatter.destination) >= DESTINATION_COUNT) begin
+      words_used_unowned = 1'b1;
+    end
+    if (close_taken && 32'(close_request.destination) >= DESTINATION_COUNT) begin
+      words_freed_unowned = 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+
+  always_comb begin
+    if (rst_n) begin
+      destination_rows_unique : assert (!row_in_two_destinations);
+      open_row_not_closing : assert (!open_row_closing);
+      closing_rows_unique : assert (!row_in_two_closing);
+      counts_match_steps : assert (!count_mismatch);
+      close_only_without_steps : assert (!closed_in_flight);
+      open_never_reads_closing_row : assert (!closing_row_read);
+      closing_row_not_opened : assert (!closing_row_opened);
+      words_claimed_once : assert (!words_claimed_twice);
+      join_uses_owned_words : assert (!words_used_unowned);
+      words_freed_once : assert (!words_freed_unowned);
+    end
+  end
+
+`else
 
   // handshakes
   occurrence_stable :
@@ -59,75 +278,26 @@ module mk_update_table_chk
   ));
 
   // a row in at most one entry
-  for (genvar d = 0; d < DESTINATION_COUNT; d++) begin : g_destination
-    for (genvar j = d + 1; j < DESTINATION_COUNT; j++) begin : g_other
-      destination_rows_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(destination_valid[d] && destination_valid[j] &&
-            destination_address[d] == destination_address[j]));
-    end
-    for (genvar c = 0; c < CLOSING_COUNT; c++) begin : g_closing
-      open_row_not_closing :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(destination_valid[d] && closing_valid[c] &&
-            destination_address[d] == closing_address[c]));
-    end
-  end
+  destination_rows_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_in_two_destinations);
 
-  for (genvar c = 0; c < CLOSING_COUNT; c++) begin : g_closing
-    for (genvar k = c + 1; k < CLOSING_COUNT; k++) begin : g_other
-      closing_rows_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(closing_valid[c] && closing_valid[k] && closing_address[c] == closing_address[k]));
-    end
-  end
+  open_row_not_closing :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_row_closing);
 
-  // a closing row is not read before its written pulse
-  logic [CLOSING_COUNT-1:0] request_meets_closing;
+  closing_rows_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_in_two_closing);
 
-  always_comb begin
-    for (int c = 0; c < CLOSING_COUNT; c++) begin
-      request_meets_closing[c] = closing_valid[c] && closing_address[c] == request.address;
-    end
-  end
-
-  open_never_reads_closing_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && request.scatter.kind == ENTRY_OPEN |-> request_meets_closing == '0);
-
-  written_only_when_closing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      written_valid |-> closing_valid[written_closing]);
-
-  // counts match the occurrences issued and not yet done
-  localparam int unsigned TOTAL_WIDTH = COUNT_WIDTH + $clog2(DESTINATION_COUNT);
-
-  logic [TOTAL_WIDTH-1:0] outstanding;
-  logic [TOTAL_WIDTH-1:0] count_sum;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + TOTAL_WIDTH'(occurrence_push) - TOTAL_WIDTH'(occurrence_done);
-    end
-  end
-
-  always_comb begin
-    count_sum = '0;
-    for (int d = 0; d < DESTINATION_COUNT; d++) begin
-      count_sum = count_sum + TOTAL_WIDTH'(destination_count[d]);
-    end
-  end
-
-  counts_match :
-  assert property (@(posedge clk) disable iff (!rst_n) count_sum == outstanding);
+  // steps in flight
+  counts_match_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_mismatch);
 
   done_has_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       occurrence_done |-> destination_count[done_destination] != '0);
 
-  // closes
+  close_only_without_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) !closed_in_flight);
+
   close_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid |-> destination_count[close_request.destination] == '0);
@@ -135,14 +305,30 @@ module mk_update_table_chk
   close_holds_action :
   assert property (@(posedge clk) disable iff (!rst_n) close_push |-> !action_leave);
 
+  // closing rows
+  open_never_reads_closing_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !closing_row_read);
+
+  closing_row_not_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) !closing_row_opened);
+
+  written_only_when_closing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written_valid |-> closing_valid[written_closing] && write_pending[written_closing]);
+
+  // accumulator and gradient words
+  words_claimed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !words_claimed_twice);
+
+  join_uses_owned_words :
+  assert property (@(posedge clk) disable iff (!rst_n) !words_used_unowned);
+
+  words_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !words_freed_unowned);
+
   close_words_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid |-> 32'(close_request.base) + 32'(close_request.words) <= ACC_WORDS);
-
-  // the words of a destination belong to it alone
-  logic [4:0] request_words;
-
-  assign request_words = bag_words(request_dim);
 
   destination_words :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,12 +350,15 @@ module mk_update_table_chk
       row_valid |-> !request.cacheable && !request.leader_valid && !request.marker &&
       request.scatter.kind != ENTRY_GATHER);
 
+`endif
+
 endmodule
 
 bind mk_update_table mk_update_table_chk #(
     .DESTINATION_COUNT(DESTINATION_COUNT),
     .CLOSING_COUNT(CLOSING_COUNT),
-    .COUNT_WIDTH(COUNT_WIDTH)
+    .COUNT_WIDTH(COUNT_WIDTH),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_mk_update_table_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -188,12 +377,15 @@ bind mk_update_table mk_update_table_chk #(
     .done_destination(status.occurrence_destination),
     .written_valid(status.written_valid),
     .written_closing(status.written_closing),
+    .port_done(port_done),
     .destination_valid(destination_valid),
     .destination_address(destination_address),
     .destination_count(destination_count),
     .closing_valid(closing_valid),
     .closing_address(closing_address),
-    .occurrence_push(touch),
+    .queue_entries(u_queue.entries),
+    .queue_read(u_queue.read_pointer),
+    .queue_count(u_queue.count),
     .close_push(close_push),
     .action_leave(action_leave),
     .gradient_bags(gradient_bags)
