@@ -321,22 +321,35 @@ def harness_tests(build_dir, coverage=False):
     return [build], tests
 
 
+# each proof's sby script and the prefix of its entries
+PROOFS = (
+    ("formal/rob/rob_tags.sby", "formal_"),
+    ("formal/update_table/update_table.sby", "formal_update_"),
+)
+
+
 def formal_tests(build_dir):
-    # one run per task of the reorder-buffer proof, so that each group passes or fails on its own
-    script = ROOT / "formal" / "rob" / "rob_tags.sby"
-    if not script.exists():
-        return []
-    tasks, in_tasks = [], False
-    for line in script.read_text().splitlines():
-        line = line.strip()
-        if line.startswith("["):
-            in_tasks = line == "[tasks]"
-        elif in_tasks and line and not line.startswith("#"):
-            tasks.append(line.split()[0])
-    prefix = build_dir / "formal" / "rob_tags"
-    return [Test(f"formal_{task}", ["formal"],
-                 ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task], ROOT)
-            for task in tasks]
+    # one run per task of each proof, so that each group passes or fails on its own
+    tests = []
+    for path, name in PROOFS:
+        script = ROOT / path
+
+        # the mutant copies hold no formal folder
+        if not script.exists():
+            continue
+        tasks, in_tasks = [], False
+        for line in script.read_text().splitlines():
+            line = line.strip()
+            if line.startswith("["):
+                in_tasks = line == "[tasks]"
+            elif in_tasks and line and not line.startswith("#"):
+                tasks.append(line.split()[0])
+        prefix = build_dir / "formal" / script.stem
+        tests += [Test(f"{name}{task}", ["formal"],
+                       ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task],
+                       ROOT)
+                  for task in tasks]
+    return tests
 
 
 def check_tests(build_dir):
