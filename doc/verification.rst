@@ -1142,6 +1142,196 @@ environment is not vacuous. The cover task checks every point at step 15
 alone, with yices, which each point reaches with the environment idling where
 it needs to.
 
+Update table
+~~~~~~~~~~~~
+
+``make formal`` also proves the bookkeeping of the scatter-add update table
+with SymbiYosys (``formal/update_table/update_table.sby``). The harness
+``formal/update_table/formal_update_table.sv`` holds one ``mk_update_table``
+with its bound checker ``mk_update_table_chk`` and stands in for the address
+generator, the job engine, the reorder buffer, the reduction datapath and the
+row writer. Occurrences of new, open and closing rows, bag starts, the
+end-of-stream marker, the reorder buffer's acceptance, step writes, taken
+closes, write responses in any order, aborts, resets and the idle flag of the
+rest of the port are free within the assumptions below. Every group is proved unbounded by induction of depth one
+(``mode prove``) with smtbmc and yices, with a limit of 180 seconds per task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Proof
+     - Product
+   * - ``DESTINATION_COUNT``
+     - 4
+     - 64
+   * - ``CLOSING_COUNT``
+     - 2
+     - 64
+   * - Row addresses
+     - 8
+     - 2^48
+   * - Occurrence steps taken by the reorder buffer and not yet written
+     - at most 4
+     - up to 256 entries and the unpack and FMA pipelines
+   * - Request queue
+     - 2 entries
+     - the same
+
+Two closing entries are the fewest at which two rows are under write at once
+and their responses can return out of order. Note that with four destinations
+the limit of ``min(64, 128 / W)`` usable destinations never binds, so the proof
+does not cover it. A step count never exceeds 6, far below the range of the
+10-bit counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - ``rst_n`` is low in the first cycle.
+     - The state before the first reset is undefined.
+   * - An occurrence that waits for ``occurrence_ready`` keeps its fields.
+     - The handshake of the address generator.
+   * - After the end-of-stream marker is taken, no occurrence is offered until
+       ``port_done``. The slot and the dimension (8 to 1,024) of the next job
+       are chosen freely before its first occurrence and held until its
+       ``port_done``.
+     - A scatter-add job runs alone, and a job slot is stable while active.
+   * - The abort bit of the job's slot rises in any cycle and falls only with
+       ``port_done``.
+     - The job engine clears it when the job leaves its slot.
+   * - Until an abort, an occurrence starts a bag exactly when the one before
+       ended a bag, and the marker comes between bags. After an abort any
+       subset of the stream may follow.
+     - Bag forming in the streamer, which drops records after an abort.
+   * - The reorder buffer takes requests at will while fewer than four
+       occurrence steps are in flight. Gradient loads are not counted.
+     - The size of the proof.
+   * - Step writes (``occurrence_valid``) come at will, at most one a cycle, in
+       issue order, each with the destination and bag end of the oldest step
+       in flight.
+     - The status interface of the reduction datapath.
+   * - Closes are taken at will. A write response (``written_valid``) comes
+       only for a closing entry whose close has been taken and not yet
+       answered, in any order.
+     - The row writer answers every taken close once.
+   * - Row address bits 3 and up, the gradient address, the weight, the byte
+       count and the format of an occurrence are zero, and the job descriptor
+       holds only the dimension and the scatter bit.
+     - No property reads them. Eight rows fill the four destinations and both
+       closing entries and still leave a new row to offer.
+
+``mk_fifo_chk`` is not read, because its assertions are implications, which the
+SymbiYosys front end does not take. The queue group bounds the request queue
+instead.
+
+The checker keeps ghost state at the table's ports, so that each property is an
+equality or a membership test. Per destination it counts the open and join
+requests taken by the reorder buffer and not yet written, and it adds those
+still in the request queue. It records the row of every taken close until its
+write response, and the words (base and count) that each taken open claims
+until the close of that destination is taken or ``port_done`` ends the job,
+which also frees the words of destinations that an abort dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - A row is in at most one entry, open or closing
+     - ``destination_rows_unique``, ``open_row_not_closing``,
+       ``closing_rows_unique``
+   * - Every destination's count of steps in flight equals its steps issued
+       and not yet written
+     - ``counts_match_steps``
+   * - A destination is never closed with steps in flight
+     - ``close_only_without_steps``
+   * - A closing row is never opened or read before its last write response
+     - ``open_never_reads_closing_row``, ``closing_row_not_opened``
+   * - Accumulator words are owned by at most one destination and freed once
+     - ``words_claimed_once``, ``join_uses_owned_words``, ``words_freed_once``
+
+Each of them is also a concurrent assertion that runs in Verilator in both
+builds of the update table testbench and in every top-level test. The handshake
+and gradient-buffer assertions of the checker run in Verilator only.
+
+Every task assumes all invariants of the cycle before and proves its own
+group, so the groups together close by induction on time. A task that fails,
+stays undecided or reaches its limit fails its entry ``formal_update_<task>``.
+The times are the wall times of the entries in one ``make formal`` run with
+``JOBS=2`` on the shared 8-core machine at a load average of 13 to 20, 76
+seconds for the eleven tasks. Most of each task's time goes to reading the
+design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Invariants
+     - Time (s)
+   * - ``rows``
+     - A row in at most one entry.
+     - 6.8
+   * - ``counts``
+     - Counts of steps in flight.
+     - 5.4
+   * - ``closes``
+     - No close with steps in flight.
+     - 6.7
+   * - ``closing_rows``
+     - No open or read of a closing row.
+     - 7.1
+   * - ``words``
+     - Accumulator words owned once and freed once.
+     - 7.4
+   * - ``steps``
+     - The checker's count of issued steps of each destination equals the
+       steps of that destination in the harness's model of the reorder buffer.
+     - 5.8
+   * - ``queue``
+     - Every queued request belongs to the running job. An open or join names
+       a destination below four and its words, and the row that destination
+       holds (after an abort, a dropped destination), never a closing row. A
+       destination has at most one queued open, and a queued join's
+       destination owns its words unless its open is queued ahead of it.
+     - 7.3
+   * - ``pipeline``
+     - The marker is the last occurrence of its job. An occurrence in the
+       action stage joins exactly when its row is open, at the destination that
+       holds it, and an absent row in a closing entry waits on that entry. A
+       held close names an idle, owned destination that has left the table and
+       a closing entry with its row and no response. The table is empty
+       between jobs and at ``port_done``, except for words that an abort
+       dropped. The recency order of
+       ``mk_update_table_age`` is a total order.
+     - 7.8
+   * - ``closing``
+     - A closing entry is valid exactly while its close is held or its row is
+       under write, and holds that row.
+     - 6.3
+   * - ``ownership``
+     - An open destination whose open has left the queue owns its words, at
+       ``W`` times its index. A destination whose open is still queued owns
+       none, and one that is neither open nor held for its close owns words
+       only after an abort, until ``port_done``.
+     - 5.5
+   * - ``cover``
+     - Reaches all four destinations open and a close on demand at step 8, an
+       occurrence waiting on a closing row and freed words claimed again at
+       step 11, and a reopen after the last write response at step 13.
+     - 10.1
+
+smtbmc with bitwuzla proves every group in about the same time as with yices.
+abc pdr, which needs none of the helper invariants, proved nine groups in 34 to
+371 seconds on the loaded machine and did not finish ``rows`` in 600 seconds,
+so yices is used. Each
+of seven one-line faults planted in a copy of ``mk_update_table.sv`` fails at
+least one task: an open that ignores a closing row, a busy destination taken as
+idle, no join of the row the stage ahead just opened, a step write that lowers
+the wrong count, a close or an open naming words one off, and a write response
+that frees every closing entry.
+
 Coverage
 --------
 
