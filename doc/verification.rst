@@ -164,8 +164,9 @@ Outcomes the specification leaves free
        code of its status, and any number of entries of flagged rows and of
        its other causes. At most one code 4 entry, 32-byte aligned inside one
        of the job's arrays.
-   * - Log source of a row read error
-     - Port 0 or port 1.
+   * - Log source of a row read error in a gather job
+     - Either port whose row manager answered a beat of the row with an
+       error, because the block chooses the port of each bag.
    * - Output write error log entries
      - At least one, each with an address inside a failing vector or less
        than one beat before it.
@@ -181,7 +182,11 @@ Outcomes the specification leaves free
 
 The log source expected for each code is the unit that detects the event:
 the index streamer for codes 1, 3 and 4, the port for code 2, the output
-writer for code 6 and the job engine for codes 5, 7 and 8.
+writer for code 6 and the job engine for codes 5, 7 and 8. A code 2 entry
+must also name a port whose row manager answered a beat of the row or
+gradient vector with SLVERR or DECERR since the last reset. In a scatter-add
+job the model names that port exactly: the parity of the row index for a row,
+and each port that read the vector for a gradient.
 
 Accuracy bound
 --------------
@@ -471,6 +476,11 @@ latency profile).
      - Random tables, jobs, formats, modes, shapes, index widths, rules,
        strides, out-of-range indices and specials, with a latency profile and
        cache setting chosen by the seed.
+     -
+   * - ``random_errors_1`` to ``random_errors_4``
+     - The random case with a byte of one or two rows of some tables answered
+       with SLVERR or DECERR, so that row read errors are logged by both
+       ports under both rules. The third runs with the cache on.
      -
    * - ``random_cache_1`` to ``random_cache_8``
      - The random case with the cache on, every table cacheable and at most 48

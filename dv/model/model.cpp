@@ -128,9 +128,13 @@ std::array<uint8_t, 64> JobDescriptor::encode() const {
 }
 
 std::string LogEntry::text() const {
-  char buffer[96];
-  snprintf(buffer, sizeof buffer, "code %u source %u seq %u detail 0x%llx", code, source, seq,
-           static_cast<unsigned long long>(detail));
+  char buffer[112];
+  if (source == kSourceReadingPort)
+    snprintf(buffer, sizeof buffer, "code %u source the reading port, seq %u detail 0x%llx", code, seq,
+             static_cast<unsigned long long>(detail));
+  else
+    snprintf(buffer, sizeof buffer, "code %u source %u seq %u detail 0x%llx", code, source, seq,
+             static_cast<unsigned long long>(detail));
   return buffer;
 }
 
@@ -404,7 +408,7 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
           zeroed = true;
           if (d.abort_rule()) abort_causes.insert(kStatusReadError);
           else flagged++;
-          logs.push_back({kLogRowRead, kSourcePort0, seq, address});
+          logs.push_back({kLogRowRead, kSourceReadingPort, seq, address});
         } else {
           memory_.read(address, row.data(), size);
         }

@@ -39,6 +39,8 @@ enum LogSource : uint32_t {
   kSourcePort0 = 2,
   kSourcePort1 = 3,
   kSourceWriter = 4,
+  // the port whose row manager read the row, which for a gather bag depends on timing
+  kSourceReadingPort = 0x10,
 };
 
 enum RowFormat : uint32_t { kFp32 = 0, kFp16 = 1, kBf16 = 2, kInt8 = 3, kInt4 = 4 };

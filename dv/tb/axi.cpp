@@ -75,6 +75,7 @@ void ReadSubordinate::reset() {
   hold_run_ = 0;
   rready_holds_allowed = false;
   rvalid_new_ = false;
+  error_beat_numbers.clear();
 }
 
 void ReadSubordinate::withdraw() {
@@ -174,9 +175,12 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
   if (r_fire) {
     data_cycles++;
     beats_returned++;
-    if (rresp != 0) error_beats++;
     last_data_cycle = cycle;
     ReadBurst& burst = queues_[rid].front();
+    if (rresp != 0) {
+      error_beats++;
+      error_beat_numbers.insert(burst.address / rules_.beat_bytes + burst.sent);
+    }
     burst.sent++;
     if (burst.sent == burst.beats) {
       queues_[rid].pop_front();

@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -146,6 +147,8 @@ class ReadSubordinate {
   uint64_t last_data_cycle = 0;
   uint64_t beats_returned = 0;
   uint64_t error_beats = 0;
+  // beats answered with an error since the last reset, by beat number (address / beat size)
+  std::set<uint64_t> error_beat_numbers;
   uint64_t held_cycles = 0;
   uint64_t longest_hold = 0;
   uint64_t bursts_accepted = 0;

@@ -754,14 +754,22 @@ void Env::check_log(const LogContents& log) {
   }
   for (const mk::LogEntry& entry : log.entries) {
     if (!source_allowed(entry.code, entry.source)) fail("log entry from an unexpected source: " + entry.text());
-    auto match = std::find_if(required.begin(), required.end(), [&](const mk::LogEntry& r) {
+    if (entry.code == mk::kLogRowRead) check_row_error_source(entry);
+    auto same_event = [&](const mk::LogEntry& r) {
       return r.code == entry.code && r.seq == entry.seq && r.detail == entry.detail;
+    };
+    auto match = std::find_if(required.begin(), required.end(), [&](const mk::LogEntry& r) {
+      return same_event(r) && (r.source == mk::kSourceReadingPort || r.source == entry.source);
     });
     if (match != required.end()) {
       required.erase(match);
       seen[{entry.seq, entry.code}]++;
       continue;
     }
+    auto elsewhere = std::find_if(required.begin(), required.end(), same_event);
+    if (elsewhere != required.end())
+      fail(format("log entry from source %u, the model expects source %u: %s", entry.source, elsewhere->source,
+                  entry.text().c_str()));
     auto chosen = chosen_.find(entry.seq);
     if (chosen != chosen_.end()) {
       const auto& bounds = chosen->second->log_bounded;
@@ -812,6 +820,23 @@ void Env::check_log(const LogContents& log) {
   }
   for (const auto& [seq, code] : cause_code)
     if (!seen[{seq, code}]) fail(format("job %u: no error log entry with code %u for its status", seq, code));
+}
+
+// a row read error comes from a port whose row manager answered a beat of the row or gradient with an error
+void Env::check_row_error_source(const mk::LogEntry& entry) const {
+  auto chosen = chosen_.find(entry.seq);
+  if (chosen == chosen_.end()) return;
+  const mk::JobPrediction& p = *chosen->second;
+  uint64_t bytes = mk::row_bytes(p.table.format(), p.table.dim());
+  for (const mk::ScatterGradient& g : p.scatter.gradients)
+    if (g.address == entry.detail) bytes = g.bytes;
+  const uint32_t port = entry.source - mk::kSourcePort0;
+  const std::set<uint64_t>& failed = h.row[port].error_beat_numbers;
+  for (uint64_t beat = entry.detail / 64; beat <= (entry.detail + bytes - 1) / 64; beat++)
+    if (failed.count(beat)) return;
+  fail(format("row read error logged by port %u for the %llu bytes at 0x%llx, but row manager %u answered none of "
+              "their beats with an error: %s", port, (unsigned long long)bytes, (unsigned long long)entry.detail, port,
+              entry.text().c_str()));
 }
 
 void Env::check_irq_and_clear(bool check_log_bit) {

@@ -179,6 +179,7 @@ class Env {
   void check_all(bool check_log_contents = true);
   LogContents drain_log();
   void check_log(const LogContents& log);
+  void check_row_error_source(const mk::LogEntry& entry) const;
   void check_irq_and_clear(bool check_log_bit);
   void check_idle_registers();
   uint64_t row_beats_returned() const { return h.row[0].beats_returned + h.row[1].beats_returned; }

@@ -1614,6 +1614,22 @@ void test_random(Env& env) {
     tables.push_back(env.create_table(200 + 17 * t, rows, dim, format, pitch, values, cacheable,
                                       4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
   }
+
+  // +row_errors=1 answers a byte in one or two rows of some tables with SLVERR or DECERR
+  if (env.h.options.has("row_errors"))
+    for (const Table& table : tables) {
+      if (env.h.rng.chance(40)) continue;
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      for (uint64_t k = env.h.rng.range(1, 2); k > 0; k--) {
+        mk::ErrorRange range;
+        range.base = row_address(table, env.h.rng.range(0, table.rows() - 1)) + env.h.rng.range(0, size - 1);
+        range.size = 1;
+        range.response = env.h.rng.chance(50) ? 2 : 3;
+        env.h.errors.push_back(range);
+        env.model.add_error(range);
+      }
+    }
+
   uint64_t rows = 0;
   const uint32_t jobs = static_cast<uint32_t>(env.h.rng.range(6, 12));
   for (uint32_t j = 0; j < jobs && rows < 4000; j++) {
