@@ -735,9 +735,23 @@ These checks run in every test in addition to those above.
    * - Completion
      - The completion address is issued with no row read or write
        outstanding, no row with only its first burst written, and not before
-       the cycle after the last write response. No row's first burst is
-       issued after a software abort of the job is taken. The second burst
-       of a row across 4 KB is the one exception.
+       the cycle after the last write response.
+   * - Abort
+     - No first burst of a row has ``awvalid`` rise after its job is aborted.
+       A burst already presented may be accepted later, and the second burst
+       of a row across 4 KB follows its first. A software or queue abort is
+       taken in the cycle its APB write completes. An abort by the error rule
+       (an out-of-range index or a row or gradient read error under the abort
+       rule, an offset error or an array read error) is taken at the latest in
+       the cycle of an APB read that shows its log entry, because the
+       specification aborts the job and logs the event at the same point. A
+       row write error does not abort the job.
+
+While a scatter-add job that the model expects to end by the error rule
+runs, the environment reads and pops the oldest error log entry every eight
+cycles in which the APB port is free, and adds the entries to those it
+drains at the end of the phase. Bursts seen before an abort is known are
+checked once it is.
 
 At the end of each phase every row named by a scatter-add job must hold its
 final value, or, when the job ended by an abort, the value after some prefix
@@ -889,6 +903,14 @@ otherwise it runs with the ``short`` profile and clock gating on.
        formats, dimensions up to 1,024, pitches, bases, rules and
        out-of-range indices.
      - SA4
+   * - ``scatter_random_errors`` (``_long``)
+     - The random case with a byte of one row of each table failing on reads
+       and of another on writes, a failing gradient vector in a quarter of
+       the scatter-add jobs and the abort rule in 30% of all jobs. A job that
+       may end in an abort, or that leaves a row whose write failed, is
+       checked before the next is posted, and the failed row is then written
+       again by the testbench, because its bytes are undefined.
+     -
    * - ``perf_scatter_fp16_d128``
      - The throughput case with the shared-bandwidth memory: FP16 rows of
        dimension 128, FP32 gradients, 4,000 unique random rows in bags of

@@ -48,6 +48,7 @@ Env::Env(Harness& harness) : h(harness), model(harness.memory) {
   h.control_write.on_response = [this](const WriteBurst& burst, uint64_t cycle) { on_write_response(burst, cycle); };
   h.control_read.on_request = [this](const ReadBurst& burst, uint64_t) { on_control_read(burst); };
   h.cycle_hooks.push_back([this] { consume_hook(); });
+  h.cycle_hooks.push_back([this] { watch_hook(); });
   h.control_write.on_address = [this](const AddressChannel& aw, uint64_t) {
     if (aw.id != 0) return;
     const uint32_t seq = static_cast<uint32_t>(completion_addresses_++);
@@ -152,7 +153,13 @@ void Env::reset_bookkeeping() {
   for (int port = 0; port < 2; port++) {
     rows_writing_[port].clear();
     split_rows_[port].clear();
+    beats_writing_[port].clear();
   }
+  watch_in_flight_ = false;
+  draining_log_ = false;
+  watched_entries_.clear();
+  error_abort_cycle_.clear();
+  error_abort_code_.clear();
   model.clear_overlay();
 }
 
@@ -590,6 +597,7 @@ AbortResult Env::abort_job(uint32_t seq) {
       if (records_at_abort > seq) fail(format("abort of job %u taken after its record was written", seq));
       for (auto& alternative : it->second) alternative = alternative.or_aborted();
       abort_cycle_[seq] = result.cycle;
+      note_abort(seq);
       break;
     case reg::kAbortHeld:
       if (it == alternatives_.end() || seq >= rung_) fail(format("abort of job %u held but it was never posted", seq));
@@ -625,6 +633,7 @@ AbortResult Env::abort_queue() {
     const mk::JobPrediction normal = alternatives.front();
     alternatives = {normal, normal.or_aborted(), mk::JobPrediction::aborted_unread(seq)};
     abort_cycle_[seq] = result.cycle;
+    note_abort(seq);
   }
   return result;
 }
@@ -703,6 +712,11 @@ void Env::check_outputs(const mk::JobPrediction& p) {
 
 LogContents Env::drain_log() {
   LogContents log;
+  h.apb_wait_idle();
+  log.entries = std::move(watched_entries_);
+  log.watched = log.entries.size();
+  watched_entries_.clear();
+  draining_log_ = true;
   const uint32_t status = read(reg::kLogStatus);
   const uint32_t count = status & 0x3F;
   log.overflow = (status >> 8) & 1;
@@ -726,6 +740,7 @@ LogContents Env::drain_log() {
   if (log.overflow) write(reg::kLogStatus, 1u << 8);
   if (h.verbose)
     for (const auto& entry : log.entries) printf("log: %s\n", entry.text().c_str());
+  draining_log_ = false;
   return log;
 }
 
@@ -802,7 +817,9 @@ void Env::check_log(const LogContents& log) {
     fail("unexpected error log entry: " + entry.text());
   }
   if (overflowed) {
-    if (log.entries.size() != 32) fail(format("error log overflowed with %zu entries kept", log.entries.size()));
+    // pops by the abort watch make room, so the log need not be full at the end
+    if (log.watched == 0 && log.entries.size() != 32)
+      fail(format("error log overflowed with %zu entries kept", log.entries.size()));
     if (required.size() > log.dropped)
       fail(format("%zu expected log entries missing with only %u dropped", required.size(), log.dropped));
     return;
@@ -1095,6 +1112,9 @@ void Env::on_row_address(int port, RowWriteBurst& burst) {
 }
 
 void Env::on_row_beat(int port, RowWriteBurst& burst, uint32_t beat) {
+  const uint64_t number = burst.address / 64 + beat;
+  if (beats_writing_[1 - port].count(number)) scatter_traffic[port].shared_beat_writes++;
+  beats_writing_[port][number]++;
   if (beat != 0 || burst.row >= 0) return;
   const mk::JobPrediction* p = running_scatter(nullptr, true);
   if (!p) fail(format("row manager %d write beat with no scatter-add job running", port));
@@ -1159,11 +1179,13 @@ void Env::on_row_data(int port, RowWriteBurst& burst) {
     if (split_rows_[port].count(row->index))
       fail(format("row %llu: a new write started before the second burst of the last one", (unsigned long long)row->index));
     if (parts.size() == 2) split_rows_[port][row->index] = burst.id;
-    auto abort = abort_cycle_.find(seq);
-    if (abort != abort_cycle_.end() && burst.valid_cycle > abort->second)
-      fail(format("row %llu of job %u: write issued in cycle %llu after the abort in cycle %llu",
-                  (unsigned long long)row->index, seq, (unsigned long long)burst.valid_cycle,
-                  (unsigned long long)abort->second));
+    FirstBurst first;
+    first.valid_cycle = burst.valid_cycle;
+    first.accept_cycle = burst.accept_cycle;
+    first.row = row->index;
+    first.port = port;
+    scatter_jobs_.at(seq).first_bursts.push_back(first);
+    check_first_burst(seq, first);
   } else {
     auto split = split_rows_[port].find(row->index);
     if (split == split_rows_[port].end())
@@ -1181,6 +1203,10 @@ void Env::on_row_data(int port, RowWriteBurst& burst) {
 
 void Env::on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle) {
   last_row_response_cycle_ = cycle;
+  for (uint64_t number = burst.address / 64; number < burst.address / 64 + burst.received; number++) {
+    auto beat = beats_writing_[port].find(number);
+    if (beat != beats_writing_[port].end() && --beat->second == 0) beats_writing_[port].erase(beat);
+  }
   if (burst.row < 0) return;
   auto it = rows_writing_[port].find(static_cast<uint64_t>(burst.row));
   if (it != rows_writing_[port].end() && --it->second == 0) rows_writing_[port].erase(it);
@@ -1188,6 +1214,100 @@ void Env::on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle) 
   scatter_traffic[port].rows_written++;
   ScatterJob* job = nullptr;
   if (running_scatter(&job, true)) job->rows_written++;
+}
+
+// No first burst of a row is presented after its job's abort. One presented before it may be
+// accepted later, because AXI does not let awvalid fall.
+void Env::check_first_burst(uint32_t seq, const FirstBurst& burst) {
+  uint64_t abort = UINT64_MAX;
+  std::string cause;
+  auto software = abort_cycle_.find(seq);
+  if (software != abort_cycle_.end()) {
+    abort = software->second;
+    cause = "software abort taken";
+  }
+  auto error = error_abort_cycle_.find(seq);
+  if (error != error_abort_cycle_.end() && error->second < abort) {
+    abort = error->second;
+    cause = format("abort by the error rule, whose log entry (code %u) a read showed", error_abort_code_[seq]);
+  }
+  if (abort == UINT64_MAX) return;
+  if (burst.valid_cycle > abort)
+    fail(format("row %llu of job %u: first write burst presented on row manager %d in cycle %llu, after the %s in "
+                "cycle %llu", (unsigned long long)burst.row, seq, burst.port, (unsigned long long)burst.valid_cycle,
+                cause.c_str(), (unsigned long long)abort));
+  if (burst.accept_cycle > abort) scatter_traffic[burst.port].bursts_over_abort++;
+}
+
+// first bursts seen before the abort was known are checked once it is
+void Env::note_abort(uint32_t seq) {
+  auto job = scatter_jobs_.find(seq);
+  if (job == scatter_jobs_.end()) return;
+  for (const FirstBurst& burst : job->second.first_bursts) check_first_burst(seq, burst);
+}
+
+// While a scatter-add job that may end by its error rule runs, the oldest log entry is read and
+// popped, and kept for the next drain. An entry that aborts the job marks the cycle of the read
+// that first showed it as the latest cycle at which the abort can have been taken.
+void Env::watch_hook() {
+  if (watch_in_flight_ || draining_log_ || h.apb_busy() || h.in_reset() || h.cycle % 8 != 4) return;
+  const mk::JobPrediction* p = running_scatter(nullptr, true);
+  if (!p || error_abort_cycle_.count(p->seq)) return;
+  bool aborting = false;
+  for (uint32_t status : p->statuses)
+    aborting |= status >= mk::kStatusIndexError && status <= mk::kStatusArrayError;
+  if (!aborting) return;
+  watch_in_flight_ = true;
+  watch_step_ = 0;
+  h.apb_start(false, reg::kLogStatus, 0, 0xF, [this](const ApbResult& result) { watch_next(result); });
+}
+
+void Env::watch_next(const ApbResult& result) {
+  if (result.error) fail(format("error log read by the abort watch completed with pslverr (step %d)", watch_step_));
+  switch (watch_step_++) {
+    case 0:
+      if ((result.data & 0x3F) == 0) {
+        watch_in_flight_ = false;
+        return;
+      }
+      watch_cycle_ = result.end_cycle;
+      break;
+    case 1:
+      if (result.data & 0xFFFFFF00u) fail(format("LOG_ENTRY0 reserved bits set: 0x%08x", result.data));
+      watch_entry_.code = result.data & 0xF;
+      watch_entry_.source = (result.data >> 4) & 0xF;
+      break;
+    case 2:
+      watch_entry_.seq = result.data;
+      break;
+    case 3:
+      watch_entry_.detail = result.data;
+      break;
+    case 4:
+      watch_entry_.detail |= static_cast<uint64_t>(result.data) << 32;
+      break;
+    default: {
+      watch_in_flight_ = false;
+      watched_entries_.push_back(watch_entry_);
+      const uint32_t seq = watch_entry_.seq;
+      const uint32_t code = watch_entry_.code;
+      if (!is_scatter(seq) || error_abort_cycle_.count(seq)) return;
+      const bool rule = alternatives_.at(seq).front().descriptor.abort_rule();
+      const bool aborts = code == mk::kLogOffset || code == mk::kLogArrayRead ||
+                          (rule && (code == mk::kLogIndexRange || code == mk::kLogRowRead));
+      if (!aborts) return;
+      error_abort_cycle_[seq] = watch_cycle_;
+      error_abort_code_[seq] = code;
+      if (h.verbose)
+        printf("[%llu] job %u aborted by its error rule no later than cycle %llu: %s\n", (unsigned long long)h.cycle,
+               seq, (unsigned long long)watch_cycle_, watch_entry_.text().c_str());
+      note_abort(seq);
+      return;
+    }
+  }
+  static const uint32_t kNext[] = {reg::kLogEntry0, reg::kLogEntry1, reg::kLogEntry2, reg::kLogEntry3, reg::kLogPop};
+  const uint32_t address = kNext[watch_step_ - 1];
+  h.apb_start(address == reg::kLogPop, address, 1, 0xF, [this](const ApbResult& next) { watch_next(next); });
 }
 
 void Env::check_scatter_job(const mk::JobPrediction& p, uint32_t status) {

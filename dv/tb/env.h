@@ -112,6 +112,10 @@ struct ScatterTraffic {
   size_t most_rows_writing = 0;
   // reads of beats that hold bytes of another row under an outstanding write
   uint64_t shared_beat_reads = 0;
+  // write beats into a beat that holds bytes of the other port's outstanding write
+  uint64_t shared_beat_writes = 0;
+  // first bursts of a row accepted after their job's abort, whose awvalid was up before it
+  uint64_t bursts_over_abort = 0;
 };
 
 struct AbortResult {
@@ -125,6 +129,8 @@ struct LogContents {
   std::vector<mk::LogEntry> entries;
   uint32_t dropped = 0;
   bool overflow = false;
+  // entries popped by the abort watch while jobs ran, the first in the list
+  size_t watched = 0;
 };
 
 class Env {
@@ -224,6 +230,13 @@ class Env {
     std::vector<uint8_t> writes;
   };
 
+  struct FirstBurst {
+    uint64_t valid_cycle = 0;
+    uint64_t accept_cycle = 0;
+    uint64_t row = 0;
+    int port = 0;
+  };
+
   // row parts of a scatter-add job, keyed by the address of their first beat
   struct ScatterJob {
     std::map<uint64_t, std::vector<size_t>> row_parts;
@@ -231,6 +244,7 @@ class Env {
     std::map<std::pair<uint64_t, uint32_t>, uint32_t> gradient_reads[2];
     uint64_t read_beats = 0;
     uint64_t rows_written = 0;
+    std::vector<FirstBurst> first_bursts;
   };
 
   const mk::JobPrediction* running_scatter(ScatterJob** job = nullptr, bool writing = false);
@@ -241,6 +255,10 @@ class Env {
   void on_row_data(int port, RowWriteBurst& burst);
   void on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle);
   void check_scatter_job(const mk::JobPrediction& prediction, uint32_t status);
+  void check_first_burst(uint32_t seq, const FirstBurst& burst);
+  void note_abort(uint32_t seq);
+  void watch_hook();
+  void watch_next(const ApbResult& result);
   void on_write_data(WriteBurst& burst);
   void on_write_response(const WriteBurst& burst, uint64_t cycle);
   void on_control_read(const ReadBurst& burst);
@@ -288,6 +306,19 @@ class Env {
   std::map<uint64_t, int> rows_writing_[2];
   std::map<uint64_t, uint32_t> split_rows_[2];
   uint64_t last_row_response_cycle_ = 0;
+  // outstanding row write beats of each port, by beat number
+  std::map<uint64_t, int> beats_writing_[2];
+
+  // Aborts by the error rule: the watch pops the error log while a scatter-add job that may end by one
+  // runs, and takes the abort as done in the cycle a read shows the job's aborting entry.
+  bool watch_in_flight_ = false;
+  bool draining_log_ = false;
+  int watch_step_ = 0;
+  uint64_t watch_cycle_ = 0;
+  mk::LogEntry watch_entry_;
+  std::vector<mk::LogEntry> watched_entries_;
+  std::map<uint32_t, uint64_t> error_abort_cycle_;
+  std::map<uint32_t, uint32_t> error_abort_code_;
 };
 
 }  // namespace tb

@@ -42,10 +42,12 @@ void report_traffic(Env& env, const char* name) {
   for (int port = 0; port < 2; port++) {
     const ScatterTraffic& t = env.scatter_traffic[port];
     printf("%s: port %d row reads %llu gradient reads %llu write bursts %llu rows written %llu, most rows writing "
-           "%zu, reads of a beat shared with a row under write %llu\n",
+           "%zu, reads of a beat shared with a row under write %llu, write beats into a beat under the other "
+           "port's write %llu, first bursts accepted after the abort %llu\n",
            name, port, (unsigned long long)t.row_reads, (unsigned long long)t.gradient_reads,
            (unsigned long long)t.write_bursts, (unsigned long long)t.rows_written, t.most_rows_writing,
-           (unsigned long long)t.shared_beat_reads);
+           (unsigned long long)t.shared_beat_reads, (unsigned long long)t.shared_beat_writes,
+           (unsigned long long)t.bursts_over_abort);
   }
 }
 
@@ -753,6 +755,23 @@ void test_scatter_random(Env& env) {
                                       env.h.rng.chance(25) ? Values::kSpecials : Values::kSmall, env.h.rng.chance(50),
                                       4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
   }
+
+  // +errors=1 answers a byte of one row of each table with an error on reads and of another on
+  // writes, fails some gradient vectors and draws the abort rule. A job that may end in an abort or
+  // leaves a row whose write failed is checked before the next is posted, because the rows it leaves
+  // are known only then, and a failed row is written again since its bytes are undefined.
+  const bool errors = env.h.options.has("errors");
+  if (errors)
+    for (const Table& table : tables) {
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      for (bool write : {false, true}) {
+        mk::ErrorRange range = error_at(row_address(table, env.h.rng.range(0, table.rows() - 1)) +
+                                            env.h.rng.range(0, size - 1),
+                                        env.h.rng.chance(50) ? 2 : 3, write);
+        add_error(env, range);
+      }
+    }
+
   const uint32_t jobs = static_cast<uint32_t>(env.h.options.number("jobs", 14));
   for (uint32_t j = 0; j < jobs; j++) {
     const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
@@ -769,7 +788,25 @@ void test_scatter_random(Env& env) {
     spec.gradients = env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall;
     spec.stride_extra = env.h.rng.chance(30) ? 4 * static_cast<uint32_t>(env.h.rng.range(1, 20)) : 0;
     spec.first_position = env.h.rng.range(0, 5);
-    env.post(env.build_job(spec));
+    if (errors) spec.abort_rule = env.h.rng.chance(30);
+    const mk::JobDescriptor descriptor = env.build_job(spec);
+    if (errors && scatter && descriptor.bags && env.h.rng.chance(25)) {
+      const uint32_t bag = static_cast<uint32_t>(env.h.rng.range(0, descriptor.bags - 1));
+      const uint32_t bytes = table.dim() * mk::output_element_bytes(spec.output_format);
+      add_error(env, error_at(descriptor.gradient_address(bag) + env.h.rng.range(0, bytes - 1), 2, false));
+    }
+    const uint32_t seq = env.post(descriptor);
+    const mk::ScatterPrediction& prediction = env.prediction(seq).scatter;
+    std::vector<uint64_t> failed_rows;
+    for (const mk::ScatterRow& row : prediction.rows)
+      if (row.write_error && row.may_write()) failed_rows.push_back(row.index);
+    if (errors && (prediction.any_prefix || !failed_rows.empty())) {
+      env.ring();
+      finish(env, "scatter_random");
+      for (uint64_t row : failed_rows) env.fill_row(table, row, Values::kSmall);
+      env.write(reg::kCacheInvalidate, 1);
+      continue;
+    }
     if (env.h.rng.chance(40)) {
       env.ring();
       env.h.run(env.h.rng.range(0, 400));
