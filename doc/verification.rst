@@ -762,6 +762,22 @@ memory model has sent, and ``COUNT_BYTES`` must equal 64 bytes for each R
 beat. Log entries whose number depends on closing (row read and row write
 errors) must appear between the model's minimum and maximum.
 
+Accuracy
+~~~~~~~~
+
+``check_arith.py`` also compares the model's update, ``narrow(fma(c, g,
+x))`` for every table and gradient format, and its coefficients with
+SoftFloat. ``dv/check/check_scatter.py`` runs 162 random jobs through the
+model over every table format, pooling mode and gradient format, with rows
+that recur, out-of-range indices, error responses, tiny, huge and special
+values, and checks every element of every row against float64 with the bound
+of the specification, in which *k* is the number of updates of the row. With
+``--rtl FILE`` it checks the rows that ``scatter_float64`` dumps from an RTL
+run: for each row of each table, its value before the round, the coefficient
+and gradient vector of each update in index order (an out-of-range index has
+none), and its value after the round. The coefficients of the dump are the
+model's, and a row named by no index must be unchanged.
+
 Tests
 ~~~~~
 
@@ -910,6 +926,12 @@ otherwise it runs with the ``short`` profile and clock gating on.
        may end in an abort, or that leaves a row whose write failed, is
        checked before the next is posted, and the failed row is then written
        again by the testbench, because its bytes are undefined.
+     -
+   * - ``scatter_float64``
+     - Nine rounds of a job on each of nine tables (FP32, FP16 and BF16 of
+       dimension 8, 33 and 100) with every pooling and gradient format and
+       one row named 20 times per job. The rows are dumped and checked
+       against float64 by ``check_scatter.py --rtl`` as described below.
      -
    * - ``perf_scatter_fp16_d128``
      - The throughput case with the shared-bandwidth memory: FP16 rows of

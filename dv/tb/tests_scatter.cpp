@@ -1,6 +1,9 @@
+#include <unistd.h>
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <set>
@@ -817,6 +820,118 @@ void test_scatter_random(Env& env) {
   expect_written(env, "scatter_random");
 }
 
+// rtl rows against float64
+
+std::string hex_bytes(const uint8_t* bytes, size_t size) {
+  std::string text;
+  for (size_t i = 0; i < size; i++) text += format("%02x", bytes[i]);
+  return text;
+}
+
+// Nine rounds of one scatter-add job on each of nine tables (three formats, dimensions 8, 33 and
+// 100), each round with its own pooling and gradient format. After each round every row of every
+// table is dumped with its value before the round, the coefficient and gradient of each of its
+// updates in index order and its value after the round, and check_scatter.py --rtl checks it
+// against float64 with the bound of the specification.
+void test_scatter_float64(Env& env) {
+  start(env);
+  std::vector<Table> tables;
+  uint32_t index = 460;
+  for (uint32_t format : kTableFormats)
+    for (uint32_t dim : {8u, 33u, 100u})
+      tables.push_back(env.create_table(index++, 24, dim, format, 0, dim == 33 ? Values::kSpecials : Values::kSmall));
+
+  char path[] = "/tmp/mk_scatter_XXXXXX";
+  const int handle = mkstemp(path);
+  if (handle < 0) fail("cannot create the dump file");
+  FILE* file = fdopen(handle, "w");
+  if (!file) fail("cannot open the dump file");
+  size_t lines = 0;
+  size_t updates = 0;
+
+  for (uint32_t round = 0; round < 9; round++) {
+    const uint32_t pooling = kScatterPoolings[round % 3];
+    const uint32_t gradient_format = kGradientFormats[round / 3];
+    struct Job {
+      const Table* table = nullptr;
+      JobSpec spec;
+      mk::JobDescriptor descriptor;
+      uint32_t seq = 0;
+      std::vector<std::vector<uint8_t>> before;
+    };
+    std::vector<Job> jobs;
+    for (const Table& table : tables) {
+      Job job;
+      job.table = &table;
+      const Values values = table.dim() == 33 ? Values::kSpecials : Values::kSmall;
+      Bags bags = env.random_bags(6, 0, 16, table.rows(), 4);
+      bags.push_back(std::vector<uint64_t>(20, env.h.rng.range(0, table.rows() - 1)));
+      job.spec = scatter_spec(table, bags, pooling, gradient_format);
+      job.spec.weights = values;
+      job.spec.gradients = values;
+      job.spec.index64 = env.h.rng.chance(50);
+      job.descriptor = env.build_job(job.spec);
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      for (uint64_t row = 0; row < table.rows(); row++) {
+        job.before.emplace_back(size);
+        env.h.memory.read(row_address(table, row), job.before.back().data(), size);
+      }
+      job.seq = env.post(job.descriptor);
+      jobs.push_back(std::move(job));
+    }
+    env.ring();
+    run_and_check(env);
+
+    for (const Job& job : jobs) {
+      const uint32_t status = env.record(job.seq).code();
+      if (status != mk::kStatusOk && status != mk::kStatusOkFlagged)
+        fail(format("scatter_float64: job %u completed with %s", job.seq, mk::status_name(status)));
+      const Table& table = *job.table;
+      const mk::JobDescriptor& d = job.descriptor;
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      const uint32_t gradient_bytes = table.dim() * mk::output_element_bytes(gradient_format);
+
+      // updates of each row in index order; an out-of-range index updates nothing
+      std::vector<std::string> coefficients(table.rows());
+      std::vector<std::string> gradients(table.rows());
+      std::vector<uint32_t> counts(table.rows());
+      std::vector<uint8_t> gradient(gradient_bytes);
+      uint64_t position = 0;
+      for (size_t b = 0; b < job.spec.bags.size(); b++) {
+        const auto& bag = job.spec.bags[b];
+        env.h.memory.read(d.gradient_address(static_cast<uint32_t>(b)), gradient.data(), gradient_bytes);
+        for (uint64_t row : bag) {
+          const uint32_t weight = pooling == mk::kWeightedSum ? env.h.memory.read32(d.weight_base + 4 * position) : 0;
+          position++;
+          if (row >= table.rows()) continue;
+          const uint32_t coefficient = mk::scatter_coefficient(pooling, weight, static_cast<uint32_t>(bag.size()));
+          const char* comma = counts[row] ? "," : "";
+          coefficients[row] += format("%s%08x", comma, coefficient);
+          gradients[row] += comma + hex_bytes(gradient.data(), gradient_bytes);
+          counts[row]++;
+          updates++;
+        }
+      }
+
+      std::vector<uint8_t> after(size);
+      for (uint64_t row = 0; row < table.rows(); row++) {
+        env.h.memory.read(row_address(table, row), after.data(), size);
+        fprintf(file, "%u %u %u %s %s %s %u %s\n", table.format(), table.dim(), counts[row],
+                hex_bytes(job.before[row].data(), size).c_str(), counts[row] ? coefficients[row].c_str() : "-",
+                counts[row] ? gradients[row].c_str() : "-", gradient_format, hex_bytes(after.data(), size).c_str());
+        lines++;
+      }
+    }
+  }
+  fclose(file);
+  printf("dumped %zu rows of the RTL with %zu updates to %s\n", lines, updates, path);
+  fflush(stdout);
+  const std::string command = std::string("python3 dv/check/check_scatter.py --rtl ") + path;
+  const int code = std::system(command.c_str());
+  if (!env.h.options.has("keep_dump")) unlink(path);
+  if (code != 0) fail(format("float64 check of the RTL rows failed or could not run (status %d)", code));
+}
+
 // performance
 
 uint64_t data_cycles_window(const Harness::PortActivity& activity) {
@@ -943,6 +1058,7 @@ const TestRegistration registrations[] = {
     {"scatter_reset", test_scatter_reset},
     {"scatter_clock_gating_off", test_scatter_clock_gating_off},
     {"scatter_random", test_scatter_random},
+    {"scatter_float64", test_scatter_float64},
     {"perf_scatter_fp16_d128", test_perf_scatter_fp16_d128},
     {"perf_scatter_fp16_d128_separate", test_perf_scatter_fp16_d128_separate},
     {"perf_scatter_zipf", test_perf_scatter_zipf},
