@@ -908,8 +908,13 @@ otherwise it runs with the ``short`` profile and clock gating on.
        after the job is accepted.
      -
    * - ``scatter_reset``
-     - Reset with row writes outstanding, an APB access in the first cycle
-       after it, and a job on the table as the reset left it.
+     - Two resets, each once a write address waits for ``awready``, a burst
+       waits for write data and a burst waits for its response. The first is
+       followed by an APB read in the first cycle after reset and the second
+       by a doorbell, which must wait until ``qreqn`` rises and then complete
+       with ``pslverr`` without a descriptor read, because reset cleared
+       ``RING_ENABLE``. Each is followed by a job on the table as the reset
+       left it.
      -
    * - ``scatter_clock_gating_off``
      - Scatter-add and gather jobs with ``CLOCK_GATING`` 0, then 1.

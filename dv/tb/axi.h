@@ -279,6 +279,9 @@ class RowWriteSubordinate {
   size_t outstanding_in(uint64_t base, uint64_t size) const;
   // an accepted burst still waits for write data
   bool wants_data() const { return !open_.empty(); }
+  // awvalid was high without awready at the last edge
+  bool address_waiting() const { return last_aw_stalled_; }
+  size_t responses_pending() const { return responses_outstanding_; }
   void hold_wready() { wready = false; }
   // awready stays low while set
   bool hold_address = false;

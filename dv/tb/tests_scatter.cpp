@@ -715,22 +715,66 @@ void test_scatter_qchannel(Env& env) {
   finish(env, "scatter_qchannel");
 }
 
+// an address waiting for awready, a burst waiting for write data and a burst waiting for its response,
+// on either row manager
+bool row_writes_in_flight(Env& env) {
+  bool address = false;
+  bool data = false;
+  bool response = false;
+  for (const RowWriteSubordinate& write : env.h.row_write) {
+    address |= write.address_waiting();
+    data |= write.wants_data();
+    response |= write.responses_pending() > 0;
+  }
+  return address && data && response;
+}
+
+// A doorbell in the first cycle after reset waits while the block is stopped, then completes with
+// pslverr and posts nothing, because reset cleared RING_ENABLE.
+void doorbell_after_reset(Env& env) {
+  env.reset_bookkeeping();
+  env.h.release_reset();
+  const uint64_t reads = env.h.control_read.bursts_accepted;
+  env.h.apb_start(true, reg::kSqTail, 1);
+  for (int i = 0; i < 12; i++) {
+    env.h.step();
+    if (env.h.pready()) fail("pready high while the block is stopped after reset");
+    if (!env.h.qactive()) fail("qactive low with a doorbell waiting");
+  }
+  env.h.set_qreqn(true);
+  env.h.run_until([&] { return !env.h.apb_busy(); }, 2000, "the doorbell after reset");
+  if (!env.h.apb_last().error) fail("doorbell with RING_ENABLE cleared by reset completed without pslverr");
+  env.h.run_until([&] { return env.h.qacceptn(); }, 2000, "qacceptn after reset");
+  env.h.run(100);
+  if (env.h.control_read.bursts_accepted != reads) fail("descriptor read after a doorbell refused after reset");
+  check_reset_values(env);
+}
+
+// Two resets with row writes in flight on every write channel, the first followed by an APB read and
+// the second by a doorbell in the first cycle after it, each then a job on the table as the reset
+// left it.
 void test_scatter_reset(Env& env) {
   env.h.set_knobs(knobs_for("long"));
   start(env);
   const Table table = env.create_table(438, 600, 128, mk::kFp32, 576, Values::kHashed, false, 32);
-  submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()), mk::kWeightedSum);
-  env.h.run_until([&] { return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 4; }, 100000,
-                  "row writes");
-  env.h.assert_reset();
-  env.h.run(6);
-  first_access_after_reset(env);
-  env.configure();
-  env.write_table(table.index, table.descriptor);
-  env.clear_counters();
-  submit_scatter(env, table, env.random_bags(20, 5, 20, table.rows()), mk::kMean, mk::kOutFp16);
-  finish(env, "scatter_reset");
-  expect_status(env, 0, mk::kStatusOk);
+  for (int round = 0; round < 2; round++) {
+    submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()), mk::kWeightedSum);
+    env.h.run_until([&] { return row_writes_in_flight(env); }, 200000, "row writes in flight on AW, W and B");
+    printf("scatter_reset: reset %d with %zu and %zu row write bursts outstanding, %d and %d addresses waiting, "
+           "%zu and %zu responses pending\n", round, env.h.row_write[0].outstanding(), env.h.row_write[1].outstanding(),
+           env.h.row_write[0].address_waiting(), env.h.row_write[1].address_waiting(),
+           env.h.row_write[0].responses_pending(), env.h.row_write[1].responses_pending());
+    env.h.assert_reset();
+    env.h.run(6);
+    if (round == 0) first_access_after_reset(env);
+    else doorbell_after_reset(env);
+    env.configure();
+    env.write_table(table.index, table.descriptor);
+    env.clear_counters();
+    submit_scatter(env, table, env.random_bags(20, 5, 20, table.rows()), mk::kMean, mk::kOutFp16);
+    finish(env, "scatter_reset");
+    expect_status(env, 0, mk::kStatusOk);
+  }
 }
 
 void test_scatter_clock_gating_off(Env& env) {
