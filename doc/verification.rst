@@ -797,7 +797,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
        weights and gradients, rows repeated within and across bags.
      -
    * - ``scatter_repeat_pending``
-     - Row 7 repeated in one bag while its first read is held 600 cycles.
+     - Row 7 repeated in one bag while its first read is held 600 cycles. It
+       must be read fewer times than its five occurrences, so at least one
+       joined it.
      - SA1
    * - ``scatter_across_bags``
      - One row in every bag of a job, with empty bags.
@@ -807,7 +809,8 @@ otherwise it runs with the ``short`` profile and clock gating on.
        ports.
      - SA1
    * - ``scatter_same_row`` (``_zero``)
-     - Every index of the job names one row.
+     - Every index of the job names one row, which must be read fewer times
+       than it occurs.
      - SA1
    * - ``scatter_close_recur`` (``_long``)
      - FP32 rows of dimension 1,024, so 8 destinations fill a port. Each new
@@ -829,6 +832,12 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_small_rows`` (``_long``)
      - Rows of 16 and 32 bytes packed at their own pitch, so beats hold rows
        of both ports. A read must meet a beat shared with a row under write.
+     - SA4
+   * - ``scatter_shared_beat`` (``_long``)
+     - FP32 rows of dimension 8 at a pitch of 32 bytes, so rows 2k and 2k+1
+       share a beat and belong to different ports, named in turn 512 and 400
+       times. A W beat must meet a beat under the other port's outstanding
+       write.
      - SA4
    * - ``scatter_rows_4k``
      - FP32 rows of 4 KB at a pitch of 4,160 bytes and FP16 rows of 2 KB,
@@ -860,6 +869,10 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_gradient_error``
      - DECERR on a gradient read under the zero rule and SLVERR under the
        abort rule, on a bag with indices in both ports.
+     -
+   * - ``scatter_array_error``
+     - Error responses on the offset, index and weight arrays and a decreasing
+       offset, each in the middle of a scatter-add job.
      -
    * - ``scatter_invalid``
      - Max pooling and INT8 and INT4 tables complete INVALID with the mode
@@ -1003,7 +1016,8 @@ listed.
    * - Cover point
      - Where it is required
    * - Join of an open destination
-     - ``scatter_repeat_pending``, ``scatter_same_row``, ``scatter_alternating``
+     - ``scatter_repeat_pending``, ``scatter_same_row`` (a row read fewer
+       times than it occurs), ``scatter_alternating``
    * - Open of an absent row
      - Every scatter-add test
    * - Occurrence waiting on a closing row
@@ -1012,9 +1026,11 @@ listed.
      - ``scatter_close_recur``, ``perf_scatter_fp16_d128``
    * - Close at the end-of-stream marker
      - Every scatter-add test
-   * - Row read error, gradient read error, row write error
-     - ``scatter_row_error_zero``, ``scatter_row_error_abort``,
-       ``scatter_gradient_error``
+   * - Out-of-range index, row read error, gradient read error, row write
+       error, offset error and array read error of a scatter-add job
+     - ``scatter_range``, ``scatter_row_error_zero``,
+       ``scatter_row_error_abort``, ``scatter_gradient_error``,
+       ``scatter_array_error``
    * - Abort with row writes in flight
      - ``scatter_abort_inflight``, ``scatter_abort_queue``
    * - Abort between the two bursts of a row across 4 KB
@@ -1023,6 +1039,8 @@ listed.
      - ``scatter_rows_4k``, ``scatter_abort_split``
    * - Read of a beat shared with a row under write, of either port
      - ``scatter_small_rows`` (checked at the ports)
+   * - Rows of the two ports in one beat, both with writes outstanding
+     - ``scatter_shared_beat`` (checked at the ports)
 
 Formal proof
 ------------

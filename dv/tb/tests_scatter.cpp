@@ -66,6 +66,16 @@ void expect_written(Env& env, const char* name) {
   if (env.rows_written() == 0) fail(format("%s: no row was written", name));
 }
 
+// a row read fewer times than it occurs was joined at least once
+void expect_joined(const RowTraffic& traffic, const Table& table, uint64_t row, uint64_t occurrences, const char* name) {
+  const uint32_t reads = traffic.reads_of(row_lines(table, row).first);
+  printf("%s: row %llu read %u times for %llu occurrences\n", name, (unsigned long long)row, reads,
+         (unsigned long long)occurrences);
+  if (reads >= occurrences)
+    fail(format("%s: row %llu read %u times for %llu occurrences, so no occurrence joined it", name,
+                (unsigned long long)row, reads, (unsigned long long)occurrences));
+}
+
 // formats, pooling and repeats
 
 void test_scatter_formats(Env& env) {
@@ -96,7 +106,10 @@ void test_scatter_repeat_pending(Env& env) {
   start(env);
   const Table table = env.create_table(410, 64, 64, mk::kFp32);
   delay_rows(env, table, 7, 1, 600);
+  RowTraffic traffic(env);
   submit_scatter(env, table, {{7, 7, 2, 7, 9, 7, 7}}, mk::kWeightedSum);
+  finish(env, "scatter_repeat_pending");
+  expect_joined(traffic, table, 7, 5, "scatter_repeat_pending");
   submit_scatter(env, table, {{7, 1}, {7, 7}, {2, 7}, {7}}, mk::kMean, mk::kOutFp16);
   finish(env, "scatter_repeat_pending");
   expect_status(env, 0, mk::kStatusOk);
@@ -131,11 +144,14 @@ void test_scatter_alternating(Env& env) {
 void test_scatter_same_row(Env& env) {
   start(env);
   const Table table = env.create_table(413, 16, 128, mk::kFp32);
+  RowTraffic traffic(env);
   submit_scatter(env, table, Bags(4, std::vector<uint64_t>(40, 9)), mk::kWeightedSum, mk::kOutBf16);
   submit_scatter(env, table, Bags(3, std::vector<uint64_t>(20, 10)), mk::kMean, mk::kOutFp32);
   finish(env, "scatter_same_row");
   if (env.scatter_traffic[0].rows_written + env.scatter_traffic[1].rows_written < 2)
     fail("scatter_same_row: fewer than one write of each row");
+  expect_joined(traffic, table, 9, 160, "scatter_same_row");
+  expect_joined(traffic, table, 10, 60, "scatter_same_row");
 }
 
 // Rows of dimension 1,024 take 16 accumulator words, so only 8 destinations fit in a port and
@@ -268,6 +284,36 @@ void test_scatter_small_rows(Env& env) {
   expect_both_ports(env);
   if (env.scatter_traffic[0].shared_beat_reads + env.scatter_traffic[1].shared_beat_reads == 0)
     fail("scatter_small_rows: no read met a beat shared with a row under write");
+}
+
+// FP32 rows of dimension 8 at a pitch of 32 bytes from a 64-byte aligned base, so rows 2k and 2k+1
+// share beat k. Their indices differ in parity, so the two rows of a beat belong to different ports.
+// The indices name both rows of a beat in turn, so both ports close and write them at about the same
+// time, with far more rows than a port holds.
+void test_scatter_shared_beat(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env);
+  const char* name = "scatter_shared_beat";
+  const Table table = env.create_table(457, 512, 8, mk::kFp32, 32);
+  std::vector<uint64_t> order;
+  for (uint64_t k = 0; k < 256; k++) {
+    order.push_back(2 * k);
+    order.push_back(2 * k + 1);
+  }
+  std::vector<uint64_t> pairs;
+  for (int i = 0; i < 200; i++) {
+    const uint64_t k = env.h.rng.range(0, 255);
+    pairs.push_back(2 * k);
+    pairs.push_back(2 * k + 1);
+  }
+  submit_scatter(env, table, split_bags(order, 16), mk::kWeightedSum);
+  submit_scatter(env, table, split_bags(pairs, 10), mk::kMean, mk::kOutFp16);
+  finish(env, name);
+  expect_status(env, 0, mk::kStatusOk);
+  expect_status(env, 1, mk::kStatusOk);
+  expect_both_ports(env);
+  const uint64_t shared = env.scatter_traffic[0].shared_beat_writes + env.scatter_traffic[1].shared_beat_writes;
+  if (shared == 0) fail(format("%s: no write beat met a beat under the other port's outstanding write", name));
 }
 
 // FP32 rows of 4 KB at a pitch of 4,160 bytes from 32 bytes into a line, so most rows take two
@@ -468,6 +514,35 @@ void test_scatter_gradient_error(Env& env) {
   submit_scatter(env, table, env.random_bags(6, 2, 6, table.rows()));
   finish(env, "scatter_gradient_error");
   expect_status(env, 2, mk::kStatusOk);
+}
+
+// error responses on the offset, index and weight arrays and a decreasing offset end a scatter-add
+// job as they end a gather job, with every row left at a prefix of its updates
+void test_scatter_array_error(Env& env) {
+  start(env);
+  const Table table = env.create_table(458, 60, 32, mk::kFp16);
+  for (int which = 0; which < 3; which++) {
+    const mk::JobDescriptor d =
+        env.build_job(scatter_spec(table, env.random_bags(30, 1, 10, table.rows()), mk::kWeightedSum));
+    mk::ErrorRange range;
+    range.response = which == 1 ? 3 : 2;
+    if (which == 0) range.base = d.offset_base + 4 * 15;
+    if (which == 1) range.base = d.index_base + 4 * 60;
+    if (which == 2) range.base = d.weight_base + 4 * 50;
+    range.size = 4;
+    add_error(env, range);
+    env.submit(d);
+  }
+  mk::JobDescriptor decreasing = env.build_job(scatter_spec(table, env.random_bags(30, 1, 10, table.rows())));
+  const uint64_t at = decreasing.offset_base + 4 * 18;
+  env.h.memory.write32(at, env.h.memory.read32(at - 4) - 1);
+  env.submit(decreasing);
+  submit_scatter(env, table, env.random_bags(10, 1, 10, table.rows()), mk::kMean);
+  finish(env, "scatter_array_error");
+  for (uint32_t seq = 0; seq < 3; seq++) expect_status(env, seq, mk::kStatusArrayError);
+  expect_status(env, 3, mk::kStatusOffsetError);
+  expect_status(env, 4, mk::kStatusOk);
+  clear_errors(env);
 }
 
 void test_scatter_invalid(Env& env) {
@@ -1083,6 +1158,7 @@ const TestRegistration registrations[] = {
     {"scatter_close_recur", test_scatter_close_recur},
     {"scatter_victim_busy", test_scatter_victim_busy},
     {"scatter_small_rows", test_scatter_small_rows},
+    {"scatter_shared_beat", test_scatter_shared_beat},
     {"scatter_rows_4k", test_scatter_rows_4k},
     {"scatter_odd_rows", test_scatter_odd_rows},
     {"scatter_range", test_scatter_range},
@@ -1090,6 +1166,7 @@ const TestRegistration registrations[] = {
     {"scatter_row_error_abort", test_scatter_row_error_abort},
     {"scatter_reuse_read_error", test_scatter_reuse_read_error},
     {"scatter_gradient_error", test_scatter_gradient_error},
+    {"scatter_array_error", test_scatter_array_error},
     {"scatter_invalid", test_scatter_invalid},
     {"scatter_abort_inflight", test_scatter_abort_inflight},
     {"scatter_abort_split", test_scatter_abort_split},
