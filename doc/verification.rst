@@ -835,9 +835,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - SA4
    * - ``scatter_shared_beat`` (``_long``)
      - FP32 rows of dimension 8 at a pitch of 32 bytes, so rows 2k and 2k+1
-       share a beat and belong to different ports, named in turn 512 and 400
-       times. A W beat must meet a beat under the other port's outstanding
-       write.
+       share a beat and belong to different ports. The two rows of a beat
+       are named in turn, by 512 indices in one job and 400 in another. A W
+       beat must meet a beat under the other port's outstanding write.
      - SA4
    * - ``scatter_rows_4k``
      - FP32 rows of 4 KB at a pitch of 4,160 bytes and FP16 rows of 2 KB,
@@ -949,7 +949,8 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - Nine rounds of a job on each of nine tables (FP32, FP16 and BF16 of
        dimension 8, 33 and 100) with every pooling and gradient format and
        one row named 20 times per job. The rows are dumped and checked
-       against float64 by ``check_scatter.py --rtl`` as described below.
+       against float64 by ``check_scatter.py --rtl`` as described under
+       Accuracy.
      -
    * - ``perf_scatter_fp16_d128``
      - The throughput case with the shared-bandwidth memory: FP16 rows of
