@@ -164,8 +164,9 @@ Outcomes the specification leaves free
        code of its status, and any number of entries of flagged rows and of
        its other causes. At most one code 4 entry, 32-byte aligned inside one
        of the job's arrays.
-   * - Log source of a row read error
-     - Port 0 or port 1.
+   * - Log source of a row read error in a gather job
+     - Either port whose row manager answered a beat of the row with an
+       error, because the block chooses the port of each bag.
    * - Output write error log entries
      - At least one, each with an address inside a failing vector or less
        than one beat before it.
@@ -181,7 +182,11 @@ Outcomes the specification leaves free
 
 The log source expected for each code is the unit that detects the event:
 the index streamer for codes 1, 3 and 4, the port for code 2, the output
-writer for code 6 and the job engine for codes 5, 7 and 8.
+writer for code 6 and the job engine for codes 5, 7 and 8. A code 2 entry
+must also name a port whose row manager answered a beat of the row or
+gradient vector with SLVERR or DECERR since the last reset. In a scatter-add
+job the model names that port exactly: the parity of the row index for a row,
+and each port that read the vector for a gradient.
 
 Accuracy bound
 --------------
@@ -472,6 +477,11 @@ latency profile).
        strides, out-of-range indices and specials, with a latency profile and
        cache setting chosen by the seed.
      -
+   * - ``random_errors_1`` to ``random_errors_4``
+     - The random case with a byte of one or two rows of some tables answered
+       with SLVERR or DECERR, so that row read errors are logged by both
+       ports under both rules. The third runs with the cache on.
+     -
    * - ``random_cache_1`` to ``random_cache_8``
      - The random case with the cache on, every table cacheable and at most 48
        rows a table, so that rows repeat within bags and across both ports.
@@ -725,9 +735,23 @@ These checks run in every test in addition to those above.
    * - Completion
      - The completion address is issued with no row read or write
        outstanding, no row with only its first burst written, and not before
-       the cycle after the last write response. No row's first burst is
-       issued after a software abort of the job is taken. The second burst
-       of a row across 4 KB is the one exception.
+       the cycle after the last write response.
+   * - Abort
+     - No first burst of a row has ``awvalid`` rise after its job is aborted.
+       A burst already presented may be accepted later, and the second burst
+       of a row across 4 KB follows its first. A software or queue abort is
+       taken in the cycle its APB write completes. An abort by the error rule
+       (an out-of-range index or a row or gradient read error under the abort
+       rule, an offset error or an array read error) is taken at the latest in
+       the cycle of an APB read that shows its log entry, because the
+       specification aborts the job and logs the event at the same point. A
+       row write error does not abort the job.
+
+While a scatter-add job that the model expects to end by the error rule
+runs, the environment reads and pops the oldest error log entry every eight
+cycles in which the APB port is free, and adds the entries to those it
+drains at the end of the phase. Bursts seen before an abort is known are
+checked once it is.
 
 At the end of each phase every row named by a scatter-add job must hold its
 final value, or, when the job ended by an abort, the value after some prefix
@@ -737,6 +761,22 @@ rows written and the R beats of the job must lie within the model's bounds,
 memory model has sent, and ``COUNT_BYTES`` must equal 64 bytes for each R
 beat. Log entries whose number depends on closing (row read and row write
 errors) must appear between the model's minimum and maximum.
+
+Accuracy
+~~~~~~~~
+
+``check_arith.py`` also compares the model's update, ``narrow(fma(c, g,
+x))`` for every table and gradient format, and its coefficients with
+SoftFloat. ``dv/check/check_scatter.py`` runs 162 random jobs through the
+model over every table format, pooling mode and gradient format, with rows
+that recur, out-of-range indices, error responses, tiny, huge and special
+values, and checks every element of every row against float64 with the bound
+of the specification, in which *k* is the number of updates of the row. With
+``--rtl FILE`` it checks the rows that ``scatter_float64`` dumps from an RTL
+run: for each row of each table, its value before the round, the coefficient
+and gradient vector of each update in index order (an out-of-range index has
+none), and its value after the round. The coefficients of the dump are the
+model's, and a row named by no index must be unchanged.
 
 Tests
 ~~~~~
@@ -757,7 +797,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
        weights and gradients, rows repeated within and across bags.
      -
    * - ``scatter_repeat_pending``
-     - Row 7 repeated in one bag while its first read is held 600 cycles.
+     - Row 7 repeated in one bag while its first read is held 600 cycles. It
+       must be read fewer times than its five occurrences, so at least one
+       joined it.
      - SA1
    * - ``scatter_across_bags``
      - One row in every bag of a job, with empty bags.
@@ -767,7 +809,8 @@ otherwise it runs with the ``short`` profile and clock gating on.
        ports.
      - SA1
    * - ``scatter_same_row`` (``_zero``)
-     - Every index of the job names one row.
+     - Every index of the job names one row, which must be read fewer times
+       than it occurs.
      - SA1
    * - ``scatter_close_recur`` (``_long``)
      - FP32 rows of dimension 1,024, so 8 destinations fill a port. Each new
@@ -789,6 +832,12 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_small_rows`` (``_long``)
      - Rows of 16 and 32 bytes packed at their own pitch, so beats hold rows
        of both ports. A read must meet a beat shared with a row under write.
+     - SA4
+   * - ``scatter_shared_beat`` (``_long``)
+     - FP32 rows of dimension 8 at a pitch of 32 bytes, so rows 2k and 2k+1
+       share a beat and belong to different ports. The two rows of a beat
+       are named in turn, by 512 indices in one job and 400 in another. A W
+       beat must meet a beat under the other port's outstanding write.
      - SA4
    * - ``scatter_rows_4k``
      - FP32 rows of 4 KB at a pitch of 4,160 bytes and FP16 rows of 2 KB,
@@ -820,6 +869,10 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_gradient_error``
      - DECERR on a gradient read under the zero rule and SLVERR under the
        abort rule, on a bag with indices in both ports.
+     -
+   * - ``scatter_array_error``
+     - Error responses on the offset, index and weight arrays and a decreasing
+       offset, each in the middle of a scatter-add job.
      -
    * - ``scatter_invalid``
      - Max pooling and INT8 and INT4 tables complete INVALID with the mode
@@ -868,8 +921,13 @@ otherwise it runs with the ``short`` profile and clock gating on.
        after the job is accepted.
      -
    * - ``scatter_reset``
-     - Reset with row writes outstanding, an APB access in the first cycle
-       after it, and a job on the table as the reset left it.
+     - Two resets, each once a write address waits for ``awready``, a burst
+       waits for write data and a burst waits for its response. The first is
+       followed by an APB read in the first cycle after reset and the second
+       by a doorbell, which must wait until ``qreqn`` rises and then complete
+       with ``pslverr`` without a descriptor read, because reset cleared
+       ``RING_ENABLE``. Each is followed by a job on the table as the reset
+       left it.
      -
    * - ``scatter_clock_gating_off``
      - Scatter-add and gather jobs with ``CLOCK_GATING`` 0, then 1.
@@ -879,6 +937,21 @@ otherwise it runs with the ``short`` profile and clock gating on.
        formats, dimensions up to 1,024, pitches, bases, rules and
        out-of-range indices.
      - SA4
+   * - ``scatter_random_errors`` (``_long``)
+     - The random case with a byte of one row of each table failing on reads
+       and of another on writes, a failing gradient vector in a quarter of
+       the scatter-add jobs and the abort rule in 30% of all jobs. A job that
+       may end in an abort, or that leaves a row whose write failed, is
+       checked before the next is posted, and the failed row is then written
+       again by the testbench, because its bytes are undefined.
+     -
+   * - ``scatter_float64``
+     - Nine rounds of a job on each of nine tables (FP32, FP16 and BF16 of
+       dimension 8, 33 and 100) with every pooling and gradient format and
+       one row named 20 times per job. The rows are dumped and checked
+       against float64 by ``check_scatter.py --rtl`` as described under
+       Accuracy.
+     -
    * - ``perf_scatter_fp16_d128``
      - The throughput case with the shared-bandwidth memory: FP16 rows of
        dimension 128, FP32 gradients, 4,000 unique random rows in bags of
@@ -944,7 +1017,8 @@ listed.
    * - Cover point
      - Where it is required
    * - Join of an open destination
-     - ``scatter_repeat_pending``, ``scatter_same_row``, ``scatter_alternating``
+     - ``scatter_repeat_pending``, ``scatter_same_row`` (a row read fewer
+       times than it occurs), ``scatter_alternating``
    * - Open of an absent row
      - Every scatter-add test
    * - Occurrence waiting on a closing row
@@ -953,9 +1027,11 @@ listed.
      - ``scatter_close_recur``, ``perf_scatter_fp16_d128``
    * - Close at the end-of-stream marker
      - Every scatter-add test
-   * - Row read error, gradient read error, row write error
-     - ``scatter_row_error_zero``, ``scatter_row_error_abort``,
-       ``scatter_gradient_error``
+   * - Out-of-range index, row read error, gradient read error, row write
+       error, offset error and array read error of a scatter-add job
+     - ``scatter_range``, ``scatter_row_error_zero``,
+       ``scatter_row_error_abort``, ``scatter_gradient_error``,
+       ``scatter_array_error``
    * - Abort with row writes in flight
      - ``scatter_abort_inflight``, ``scatter_abort_queue``
    * - Abort between the two bursts of a row across 4 KB
@@ -964,6 +1040,8 @@ listed.
      - ``scatter_rows_4k``, ``scatter_abort_split``
    * - Read of a beat shared with a row under write, of either port
      - ``scatter_small_rows`` (checked at the ports)
+   * - Rows of the two ports in one beat, both with writes outstanding
+     - ``scatter_shared_beat`` (checked at the ports)
 
 Formal proof
 ------------

@@ -1,6 +1,9 @@
+#include <unistd.h>
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <set>
@@ -42,10 +45,12 @@ void report_traffic(Env& env, const char* name) {
   for (int port = 0; port < 2; port++) {
     const ScatterTraffic& t = env.scatter_traffic[port];
     printf("%s: port %d row reads %llu gradient reads %llu write bursts %llu rows written %llu, most rows writing "
-           "%zu, reads of a beat shared with a row under write %llu\n",
+           "%zu, reads of a beat shared with a row under write %llu, write beats into a beat under the other "
+           "port's write %llu, first bursts accepted after the abort %llu\n",
            name, port, (unsigned long long)t.row_reads, (unsigned long long)t.gradient_reads,
            (unsigned long long)t.write_bursts, (unsigned long long)t.rows_written, t.most_rows_writing,
-           (unsigned long long)t.shared_beat_reads);
+           (unsigned long long)t.shared_beat_reads, (unsigned long long)t.shared_beat_writes,
+           (unsigned long long)t.bursts_over_abort);
   }
 }
 
@@ -59,6 +64,16 @@ void finish(Env& env, const char* name) {
 
 void expect_written(Env& env, const char* name) {
   if (env.rows_written() == 0) fail(format("%s: no row was written", name));
+}
+
+// a row read fewer times than it occurs was joined at least once
+void expect_joined(const RowTraffic& traffic, const Table& table, uint64_t row, uint64_t occurrences, const char* name) {
+  const uint32_t reads = traffic.reads_of(row_lines(table, row).first);
+  printf("%s: row %llu read %u times for %llu occurrences\n", name, (unsigned long long)row, reads,
+         (unsigned long long)occurrences);
+  if (reads >= occurrences)
+    fail(format("%s: row %llu read %u times for %llu occurrences, so no occurrence joined it", name,
+                (unsigned long long)row, reads, (unsigned long long)occurrences));
 }
 
 // formats, pooling and repeats
@@ -91,7 +106,10 @@ void test_scatter_repeat_pending(Env& env) {
   start(env);
   const Table table = env.create_table(410, 64, 64, mk::kFp32);
   delay_rows(env, table, 7, 1, 600);
+  RowTraffic traffic(env);
   submit_scatter(env, table, {{7, 7, 2, 7, 9, 7, 7}}, mk::kWeightedSum);
+  finish(env, "scatter_repeat_pending");
+  expect_joined(traffic, table, 7, 5, "scatter_repeat_pending");
   submit_scatter(env, table, {{7, 1}, {7, 7}, {2, 7}, {7}}, mk::kMean, mk::kOutFp16);
   finish(env, "scatter_repeat_pending");
   expect_status(env, 0, mk::kStatusOk);
@@ -126,11 +144,14 @@ void test_scatter_alternating(Env& env) {
 void test_scatter_same_row(Env& env) {
   start(env);
   const Table table = env.create_table(413, 16, 128, mk::kFp32);
+  RowTraffic traffic(env);
   submit_scatter(env, table, Bags(4, std::vector<uint64_t>(40, 9)), mk::kWeightedSum, mk::kOutBf16);
   submit_scatter(env, table, Bags(3, std::vector<uint64_t>(20, 10)), mk::kMean, mk::kOutFp32);
   finish(env, "scatter_same_row");
   if (env.scatter_traffic[0].rows_written + env.scatter_traffic[1].rows_written < 2)
     fail("scatter_same_row: fewer than one write of each row");
+  expect_joined(traffic, table, 9, 160, "scatter_same_row");
+  expect_joined(traffic, table, 10, 60, "scatter_same_row");
 }
 
 // Rows of dimension 1,024 take 16 accumulator words, so only 8 destinations fit in a port and
@@ -263,6 +284,36 @@ void test_scatter_small_rows(Env& env) {
   expect_both_ports(env);
   if (env.scatter_traffic[0].shared_beat_reads + env.scatter_traffic[1].shared_beat_reads == 0)
     fail("scatter_small_rows: no read met a beat shared with a row under write");
+}
+
+// FP32 rows of dimension 8 at a pitch of 32 bytes from a 64-byte aligned base, so rows 2k and 2k+1
+// share beat k. Their indices differ in parity, so the two rows of a beat belong to different ports.
+// The indices name both rows of a beat in turn, so both ports close and write them at about the same
+// time, with far more rows than a port holds.
+void test_scatter_shared_beat(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env);
+  const char* name = "scatter_shared_beat";
+  const Table table = env.create_table(457, 512, 8, mk::kFp32, 32);
+  std::vector<uint64_t> order;
+  for (uint64_t k = 0; k < 256; k++) {
+    order.push_back(2 * k);
+    order.push_back(2 * k + 1);
+  }
+  std::vector<uint64_t> pairs;
+  for (int i = 0; i < 200; i++) {
+    const uint64_t k = env.h.rng.range(0, 255);
+    pairs.push_back(2 * k);
+    pairs.push_back(2 * k + 1);
+  }
+  submit_scatter(env, table, split_bags(order, 16), mk::kWeightedSum);
+  submit_scatter(env, table, split_bags(pairs, 10), mk::kMean, mk::kOutFp16);
+  finish(env, name);
+  expect_status(env, 0, mk::kStatusOk);
+  expect_status(env, 1, mk::kStatusOk);
+  expect_both_ports(env);
+  const uint64_t shared = env.scatter_traffic[0].shared_beat_writes + env.scatter_traffic[1].shared_beat_writes;
+  if (shared == 0) fail(format("%s: no write beat met a beat under the other port's outstanding write", name));
 }
 
 // FP32 rows of 4 KB at a pitch of 4,160 bytes from 32 bytes into a line, so most rows take two
@@ -463,6 +514,35 @@ void test_scatter_gradient_error(Env& env) {
   submit_scatter(env, table, env.random_bags(6, 2, 6, table.rows()));
   finish(env, "scatter_gradient_error");
   expect_status(env, 2, mk::kStatusOk);
+}
+
+// error responses on the offset, index and weight arrays and a decreasing offset end a scatter-add
+// job as they end a gather job, with every row left at a prefix of its updates
+void test_scatter_array_error(Env& env) {
+  start(env);
+  const Table table = env.create_table(458, 60, 32, mk::kFp16);
+  for (int which = 0; which < 3; which++) {
+    const mk::JobDescriptor d =
+        env.build_job(scatter_spec(table, env.random_bags(30, 1, 10, table.rows()), mk::kWeightedSum));
+    mk::ErrorRange range;
+    range.response = which == 1 ? 3 : 2;
+    if (which == 0) range.base = d.offset_base + 4 * 15;
+    if (which == 1) range.base = d.index_base + 4 * 60;
+    if (which == 2) range.base = d.weight_base + 4 * 50;
+    range.size = 4;
+    add_error(env, range);
+    env.submit(d);
+  }
+  mk::JobDescriptor decreasing = env.build_job(scatter_spec(table, env.random_bags(30, 1, 10, table.rows())));
+  const uint64_t at = decreasing.offset_base + 4 * 18;
+  env.h.memory.write32(at, env.h.memory.read32(at - 4) - 1);
+  env.submit(decreasing);
+  submit_scatter(env, table, env.random_bags(10, 1, 10, table.rows()), mk::kMean);
+  finish(env, "scatter_array_error");
+  for (uint32_t seq = 0; seq < 3; seq++) expect_status(env, seq, mk::kStatusArrayError);
+  expect_status(env, 3, mk::kStatusOffsetError);
+  expect_status(env, 4, mk::kStatusOk);
+  clear_errors(env);
 }
 
 void test_scatter_invalid(Env& env) {
@@ -710,22 +790,66 @@ void test_scatter_qchannel(Env& env) {
   finish(env, "scatter_qchannel");
 }
 
+// an address waiting for awready, a burst waiting for write data and a burst waiting for its response,
+// on either row manager
+bool row_writes_in_flight(Env& env) {
+  bool address = false;
+  bool data = false;
+  bool response = false;
+  for (const RowWriteSubordinate& write : env.h.row_write) {
+    address |= write.address_waiting();
+    data |= write.wants_data();
+    response |= write.responses_pending() > 0;
+  }
+  return address && data && response;
+}
+
+// A doorbell in the first cycle after reset waits while the block is stopped, then completes with
+// pslverr and posts nothing, because reset cleared RING_ENABLE.
+void doorbell_after_reset(Env& env) {
+  env.reset_bookkeeping();
+  env.h.release_reset();
+  const uint64_t reads = env.h.control_read.bursts_accepted;
+  env.h.apb_start(true, reg::kSqTail, 1);
+  for (int i = 0; i < 12; i++) {
+    env.h.step();
+    if (env.h.pready()) fail("pready high while the block is stopped after reset");
+    if (!env.h.qactive()) fail("qactive low with a doorbell waiting");
+  }
+  env.h.set_qreqn(true);
+  env.h.run_until([&] { return !env.h.apb_busy(); }, 2000, "the doorbell after reset");
+  if (!env.h.apb_last().error) fail("doorbell with RING_ENABLE cleared by reset completed without pslverr");
+  env.h.run_until([&] { return env.h.qacceptn(); }, 2000, "qacceptn after reset");
+  env.h.run(100);
+  if (env.h.control_read.bursts_accepted != reads) fail("descriptor read after a doorbell refused after reset");
+  check_reset_values(env);
+}
+
+// Two resets with row writes in flight on every write channel, the first followed by an APB read and
+// the second by a doorbell in the first cycle after it, each then a job on the table as the reset
+// left it.
 void test_scatter_reset(Env& env) {
   env.h.set_knobs(knobs_for("long"));
   start(env);
   const Table table = env.create_table(438, 600, 128, mk::kFp32, 576, Values::kHashed, false, 32);
-  submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()), mk::kWeightedSum);
-  env.h.run_until([&] { return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 4; }, 100000,
-                  "row writes");
-  env.h.assert_reset();
-  env.h.run(6);
-  first_access_after_reset(env);
-  env.configure();
-  env.write_table(table.index, table.descriptor);
-  env.clear_counters();
-  submit_scatter(env, table, env.random_bags(20, 5, 20, table.rows()), mk::kMean, mk::kOutFp16);
-  finish(env, "scatter_reset");
-  expect_status(env, 0, mk::kStatusOk);
+  for (int round = 0; round < 2; round++) {
+    submit_scatter(env, table, env.random_bags(40, 10, 30, table.rows()), mk::kWeightedSum);
+    env.h.run_until([&] { return row_writes_in_flight(env); }, 200000, "row writes in flight on AW, W and B");
+    printf("scatter_reset: reset %d with %zu and %zu row write bursts outstanding, %d and %d addresses waiting, "
+           "%zu and %zu responses pending\n", round, env.h.row_write[0].outstanding(), env.h.row_write[1].outstanding(),
+           env.h.row_write[0].address_waiting(), env.h.row_write[1].address_waiting(),
+           env.h.row_write[0].responses_pending(), env.h.row_write[1].responses_pending());
+    env.h.assert_reset();
+    env.h.run(6);
+    if (round == 0) first_access_after_reset(env);
+    else doorbell_after_reset(env);
+    env.configure();
+    env.write_table(table.index, table.descriptor);
+    env.clear_counters();
+    submit_scatter(env, table, env.random_bags(20, 5, 20, table.rows()), mk::kMean, mk::kOutFp16);
+    finish(env, "scatter_reset");
+    expect_status(env, 0, mk::kStatusOk);
+  }
 }
 
 void test_scatter_clock_gating_off(Env& env) {
@@ -753,6 +877,23 @@ void test_scatter_random(Env& env) {
                                       env.h.rng.chance(25) ? Values::kSpecials : Values::kSmall, env.h.rng.chance(50),
                                       4 * static_cast<uint32_t>(env.h.rng.range(0, 15))));
   }
+
+  // +errors=1 answers a byte of one row of each table with an error on reads and of another on
+  // writes, fails some gradient vectors and draws the abort rule. A job that may end in an abort or
+  // leaves a row whose write failed is checked before the next is posted, because the rows it leaves
+  // are known only then, and a failed row is written again since its bytes are undefined.
+  const bool errors = env.h.options.has("errors");
+  if (errors)
+    for (const Table& table : tables) {
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      for (bool write : {false, true}) {
+        mk::ErrorRange range = error_at(row_address(table, env.h.rng.range(0, table.rows() - 1)) +
+                                            env.h.rng.range(0, size - 1),
+                                        env.h.rng.chance(50) ? 2 : 3, write);
+        add_error(env, range);
+      }
+    }
+
   const uint32_t jobs = static_cast<uint32_t>(env.h.options.number("jobs", 14));
   for (uint32_t j = 0; j < jobs; j++) {
     const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
@@ -769,7 +910,25 @@ void test_scatter_random(Env& env) {
     spec.gradients = env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall;
     spec.stride_extra = env.h.rng.chance(30) ? 4 * static_cast<uint32_t>(env.h.rng.range(1, 20)) : 0;
     spec.first_position = env.h.rng.range(0, 5);
-    env.post(env.build_job(spec));
+    if (errors) spec.abort_rule = env.h.rng.chance(30);
+    const mk::JobDescriptor descriptor = env.build_job(spec);
+    if (errors && scatter && descriptor.bags && env.h.rng.chance(25)) {
+      const uint32_t bag = static_cast<uint32_t>(env.h.rng.range(0, descriptor.bags - 1));
+      const uint32_t bytes = table.dim() * mk::output_element_bytes(spec.output_format);
+      add_error(env, error_at(descriptor.gradient_address(bag) + env.h.rng.range(0, bytes - 1), 2, false));
+    }
+    const uint32_t seq = env.post(descriptor);
+    const mk::ScatterPrediction& prediction = env.prediction(seq).scatter;
+    std::vector<uint64_t> failed_rows;
+    for (const mk::ScatterRow& row : prediction.rows)
+      if (row.write_error && row.may_write()) failed_rows.push_back(row.index);
+    if (errors && (prediction.any_prefix || !failed_rows.empty())) {
+      env.ring();
+      finish(env, "scatter_random");
+      for (uint64_t row : failed_rows) env.fill_row(table, row, Values::kSmall);
+      env.write(reg::kCacheInvalidate, 1);
+      continue;
+    }
     if (env.h.rng.chance(40)) {
       env.ring();
       env.h.run(env.h.rng.range(0, 400));
@@ -778,6 +937,118 @@ void test_scatter_random(Env& env) {
   env.ring();
   finish(env, "scatter_random");
   expect_written(env, "scatter_random");
+}
+
+// rtl rows against float64
+
+std::string hex_bytes(const uint8_t* bytes, size_t size) {
+  std::string text;
+  for (size_t i = 0; i < size; i++) text += format("%02x", bytes[i]);
+  return text;
+}
+
+// Nine rounds of one scatter-add job on each of nine tables (three formats, dimensions 8, 33 and
+// 100), each round with its own pooling and gradient format. After each round every row of every
+// table is dumped with its value before the round, the coefficient and gradient of each of its
+// updates in index order and its value after the round, and check_scatter.py --rtl checks it
+// against float64 with the bound of the specification.
+void test_scatter_float64(Env& env) {
+  start(env);
+  std::vector<Table> tables;
+  uint32_t index = 460;
+  for (uint32_t format : kTableFormats)
+    for (uint32_t dim : {8u, 33u, 100u})
+      tables.push_back(env.create_table(index++, 24, dim, format, 0, dim == 33 ? Values::kSpecials : Values::kSmall));
+
+  char path[] = "/tmp/mk_scatter_XXXXXX";
+  const int handle = mkstemp(path);
+  if (handle < 0) fail("cannot create the dump file");
+  FILE* file = fdopen(handle, "w");
+  if (!file) fail("cannot open the dump file");
+  size_t lines = 0;
+  size_t updates = 0;
+
+  for (uint32_t round = 0; round < 9; round++) {
+    const uint32_t pooling = kScatterPoolings[round % 3];
+    const uint32_t gradient_format = kGradientFormats[round / 3];
+    struct Job {
+      const Table* table = nullptr;
+      JobSpec spec;
+      mk::JobDescriptor descriptor;
+      uint32_t seq = 0;
+      std::vector<std::vector<uint8_t>> before;
+    };
+    std::vector<Job> jobs;
+    for (const Table& table : tables) {
+      Job job;
+      job.table = &table;
+      const Values values = table.dim() == 33 ? Values::kSpecials : Values::kSmall;
+      Bags bags = env.random_bags(6, 0, 16, table.rows(), 4);
+      bags.push_back(std::vector<uint64_t>(20, env.h.rng.range(0, table.rows() - 1)));
+      job.spec = scatter_spec(table, bags, pooling, gradient_format);
+      job.spec.weights = values;
+      job.spec.gradients = values;
+      job.spec.index64 = env.h.rng.chance(50);
+      job.descriptor = env.build_job(job.spec);
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      for (uint64_t row = 0; row < table.rows(); row++) {
+        job.before.emplace_back(size);
+        env.h.memory.read(row_address(table, row), job.before.back().data(), size);
+      }
+      job.seq = env.post(job.descriptor);
+      jobs.push_back(std::move(job));
+    }
+    env.ring();
+    run_and_check(env);
+
+    for (const Job& job : jobs) {
+      const uint32_t status = env.record(job.seq).code();
+      if (status != mk::kStatusOk && status != mk::kStatusOkFlagged)
+        fail(format("scatter_float64: job %u completed with %s", job.seq, mk::status_name(status)));
+      const Table& table = *job.table;
+      const mk::JobDescriptor& d = job.descriptor;
+      const uint32_t size = mk::row_bytes(table.format(), table.dim());
+      const uint32_t gradient_bytes = table.dim() * mk::output_element_bytes(gradient_format);
+
+      // updates of each row in index order; an out-of-range index updates nothing
+      std::vector<std::string> coefficients(table.rows());
+      std::vector<std::string> gradients(table.rows());
+      std::vector<uint32_t> counts(table.rows());
+      std::vector<uint8_t> gradient(gradient_bytes);
+      uint64_t position = 0;
+      for (size_t b = 0; b < job.spec.bags.size(); b++) {
+        const auto& bag = job.spec.bags[b];
+        env.h.memory.read(d.gradient_address(static_cast<uint32_t>(b)), gradient.data(), gradient_bytes);
+        for (uint64_t row : bag) {
+          const uint32_t weight = pooling == mk::kWeightedSum ? env.h.memory.read32(d.weight_base + 4 * position) : 0;
+          position++;
+          if (row >= table.rows()) continue;
+          const uint32_t coefficient = mk::scatter_coefficient(pooling, weight, static_cast<uint32_t>(bag.size()));
+          const char* comma = counts[row] ? "," : "";
+          coefficients[row] += format("%s%08x", comma, coefficient);
+          gradients[row] += comma + hex_bytes(gradient.data(), gradient_bytes);
+          counts[row]++;
+          updates++;
+        }
+      }
+
+      std::vector<uint8_t> after(size);
+      for (uint64_t row = 0; row < table.rows(); row++) {
+        env.h.memory.read(row_address(table, row), after.data(), size);
+        fprintf(file, "%u %u %u %s %s %s %u %s\n", table.format(), table.dim(), counts[row],
+                hex_bytes(job.before[row].data(), size).c_str(), counts[row] ? coefficients[row].c_str() : "-",
+                counts[row] ? gradients[row].c_str() : "-", gradient_format, hex_bytes(after.data(), size).c_str());
+        lines++;
+      }
+    }
+  }
+  fclose(file);
+  printf("dumped %zu rows of the RTL with %zu updates to %s\n", lines, updates, path);
+  fflush(stdout);
+  const std::string command = std::string("python3 dv/check/check_scatter.py --rtl ") + path;
+  const int code = std::system(command.c_str());
+  if (!env.h.options.has("keep_dump")) unlink(path);
+  if (code != 0) fail(format("float64 check of the RTL rows failed or could not run (status %d)", code));
 }
 
 // performance
@@ -887,6 +1158,7 @@ const TestRegistration registrations[] = {
     {"scatter_close_recur", test_scatter_close_recur},
     {"scatter_victim_busy", test_scatter_victim_busy},
     {"scatter_small_rows", test_scatter_small_rows},
+    {"scatter_shared_beat", test_scatter_shared_beat},
     {"scatter_rows_4k", test_scatter_rows_4k},
     {"scatter_odd_rows", test_scatter_odd_rows},
     {"scatter_range", test_scatter_range},
@@ -894,6 +1166,7 @@ const TestRegistration registrations[] = {
     {"scatter_row_error_abort", test_scatter_row_error_abort},
     {"scatter_reuse_read_error", test_scatter_reuse_read_error},
     {"scatter_gradient_error", test_scatter_gradient_error},
+    {"scatter_array_error", test_scatter_array_error},
     {"scatter_invalid", test_scatter_invalid},
     {"scatter_abort_inflight", test_scatter_abort_inflight},
     {"scatter_abort_split", test_scatter_abort_split},
@@ -906,6 +1179,7 @@ const TestRegistration registrations[] = {
     {"scatter_reset", test_scatter_reset},
     {"scatter_clock_gating_off", test_scatter_clock_gating_off},
     {"scatter_random", test_scatter_random},
+    {"scatter_float64", test_scatter_float64},
     {"perf_scatter_fp16_d128", test_perf_scatter_fp16_d128},
     {"perf_scatter_fp16_d128_separate", test_perf_scatter_fp16_d128_separate},
     {"perf_scatter_zipf", test_perf_scatter_zipf},
