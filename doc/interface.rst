@@ -1064,6 +1064,10 @@ has a read or a write of the job outstanding. After an aborted job every row
 holds the value it had after some prefix of its own updates in index order
 (possibly none, possibly all of them), never a partly written row.
 
+An abort by the abort rule has no fixed cycle at the ports. It takes effect
+no later than its error-log entry: once an APB read has returned that entry,
+no first burst of a row of the job is issued.
+
 Completion and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
 
