@@ -218,6 +218,13 @@ def main():
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
     parser.add_argument("--annotate", action="store_true",
                         help="also write sources annotated by verilator_coverage")
+    parser.add_argument("--files", nargs="+", default=[], metavar="GLOB",
+                        help="count and check only the design files that match, for a run of "
+                        "part of the tests")
+    parser.add_argument("--covers", nargs="+", default=[], metavar="GLOB",
+                        help="count and check only the cover points that match")
+    parser.add_argument("--per-file", action="store_true",
+                        help="also report source lines and branches of every design file")
     args = parser.parse_args()
 
     folder = pathlib.Path(args.data).resolve()
@@ -244,10 +251,19 @@ def main():
     write_merged(points, folder / "merged.dat")
 
     design = {relative(name) for name in read_list(ROOT / "rtl" / "mk_emb.f")}
+    if args.files:
+        design = {name for name in design
+                  if any(fnmatch.fnmatchcase(name, pattern) for pattern in args.files)}
+        if not design:
+            problems.append("no design file matches --files")
+
+    def cover_selected(name):
+        return not args.covers or any(fnmatch.fnmatchcase(name, pattern) for pattern in args.covers)
+
     exclusions, errors = read_exclusions(pathlib.Path(args.exclusions))
     problems += errors
     try:
-        ranges = state_machine_ranges()
+        ranges = [item for item in state_machine_ranges() if item[0] in design]
     except ValueError as error:
         ranges = []
         problems.append(str(error))
@@ -260,6 +276,7 @@ def main():
     fsm_missed = []
     state_points = collections.Counter()
     source_lines = collections.defaultdict(dict)
+    file_tally = collections.defaultdict(collections.Counter)
     excluded_points = []
     for key, entry in sorted(points.items(), key=lambda item: str(item[0])):
         kind, name = key[0], entry["file"]
@@ -269,6 +286,8 @@ def main():
                 continue
             if not (ROOT / name).exists():
                 stale.append(key[2])
+                continue
+            if not cover_selected(key[2]):
                 continue
             exclusion = excluded(key, entry, exclusions) if not hit else None
             covers.append((key[2], entry["count"], exclusion))
@@ -287,6 +306,8 @@ def main():
         if kind in ("line", "branch"):
             for line in spanned(entry):
                 source_lines[name][line] = source_lines[name].get(line, False) or hit
+            file_tally[name][kind + " total"] += 1
+            file_tally[name][kind + " hit"] += hit
         kind_name = {"fsm_state": "fsm", "fsm_arc": "fsm"}.get(kind, kind)
         tally[unit][kind_name + " total"] += 1
         tally[unit][kind_name + " hit"] += hit
@@ -297,6 +318,10 @@ def main():
                 fsm_missed.append((name, entry))
 
     for exclusion in exclusions:
+        if "cover" in exclusion and not cover_selected(exclusion["cover"]):
+            continue
+        if "file" in exclusion and exclusion["file"] not in design:
+            continue
         if exclusion["used"] == 0:
             where = exclusion.get("cover") or f"{exclusion['file']}:{exclusion['first']}"
             problems.append(f"exclusion {where} matches no missed point")
@@ -333,7 +358,22 @@ def main():
                f"(control unit benches only)")
     out.append(f"control state machines: {state_points['hit']} of {state_points['total']} line and "
                f"branch points hit in {len(ranges)} case statements")
+    if args.files or args.covers:
+        out.append("restricted to design files " + (" ".join(args.files) or "(all)") +
+                   " and cover points " + (" ".join(args.covers) or "(all)"))
     out.append("")
+
+    if args.per_file:
+        out.append(f"{'design file':48} {'source lines':>18} {'branches':>16}")
+        for name in sorted(source_lines):
+            lines = source_lines[name]
+            hit, count = sum(lines.values()), len(lines)
+            branch_hit, branches = file_tally[name]["branch hit"], file_tally[name]["branch total"]
+            branch_cell = (f"{branch_hit}/{branches} {percent(branch_hit, branches):5.1f}%"
+                           if branches else "-")
+            out.append(f"{name:48} {f'{hit}/{count} {percent(hit, count):5.1f}%':>18} "
+                       f"{branch_cell:>16}")
+        out.append("")
 
     hit_covers = sum(1 for _, count, _ in covers if count)
     out.append(f"cover points: {hit_covers} of {len(covers)} hit")
