@@ -8,3 +8,7 @@ dv/coverage/mk_row_cache_cov.sv
 dv/coverage/mk_row_cache_ways_cov.sv
 dv/coverage/mk_unpack_cov.sv
 dv/coverage/mk_reduce_cov.sv
+dv/coverage/mk_index_streamer_scatter_cov.sv
+dv/coverage/mk_update_table_cov.sv
+dv/coverage/mk_reduce_rows_cov.sv
+dv/coverage/mk_row_writer_cov.sv

@@ -20,6 +20,10 @@ module mk_emb_cov
     input logic [1:0] row_bvalid,
     input logic [1:0] row_bready,
     input logic [1:0] row_berror,
+    input axi_id_t [1:0] row_awid,
+    input address_t [1:0] row_awaddr,
+    input logic [1:0][7:0] row_awlen,
+    input axi_id_t [1:0] row_bid,
 
     input logic start_valid,
     input job_t start_job,
@@ -75,21 +79,88 @@ module mk_emb_cov
     end
   end
 
+  // Bursts awaiting their responses, by port and id in issue order. A new burst is compared with
+  // those of both ports as its address is taken.
+  localparam int unsigned BURSTS_PER_ID = 8;
+  localparam int unsigned BEAT_ADDRESS_WIDTH = ADDR_WIDTH - 6;
+
+  typedef logic [$clog2(BURSTS_PER_ID)-1:0] burst_pointer_t;
+  typedef logic [BEAT_ADDRESS_WIDTH-1:0] beat_address_t;
+
+  logic [1:0][ROW_WRITE_IDS-1:0][BURSTS_PER_ID-1:0] burst_live;
+  beat_address_t burst_first[2][ROW_WRITE_IDS][BURSTS_PER_ID];
+  beat_address_t burst_last[2][ROW_WRITE_IDS][BURSTS_PER_ID];
+  burst_pointer_t burst_write[2][ROW_WRITE_IDS];
+  burst_pointer_t burst_read[2][ROW_WRITE_IDS];
+  logic beat_shared_across_ports;
+  logic beat_shared_in_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_live <= '0;
+      beat_shared_across_ports <= 1'b0;
+      beat_shared_in_port <= 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        for (int id = 0; id < ROW_WRITE_IDS; id++) begin
+          burst_write[port][id] <= '0;
+          burst_read[port][id]  <= '0;
+        end
+      end
+    end else begin
+      beat_shared_across_ports <= 1'b0;
+      beat_shared_in_port <= 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        if (row_awvalid[port] && row_awready[port]) begin
+          beat_address_t first;
+          beat_address_t last;
+          first = row_awaddr[port][ADDR_WIDTH-1:6];
+          last  = first + beat_address_t'(row_awlen[port]);
+          for (int other = 0; other < 2; other++) begin
+            for (int id = 0; id < ROW_WRITE_IDS; id++) begin
+              for (int burst = 0; burst < BURSTS_PER_ID; burst++) begin
+                if (burst_live[other][id][burst] && first <= burst_last[other][id][burst] &&
+                    burst_first[other][id][burst] <= last) begin
+                  if (other == port) beat_shared_in_port <= 1'b1;
+                  else beat_shared_across_ports <= 1'b1;
+                end
+              end
+            end
+          end
+          burst_live[port][row_awid[port]][burst_write[port][row_awid[port]]] <= 1'b1;
+          burst_first[port][row_awid[port]][burst_write[port][row_awid[port]]] <= first;
+          burst_last[port][row_awid[port]][burst_write[port][row_awid[port]]] <= last;
+          burst_write[port][row_awid[port]] <= burst_write[port][row_awid[port]] + 1'b1;
+        end
+        if (row_bvalid[port] && row_bready[port]) begin
+          burst_live[port][row_bid[port]][burst_read[port][row_bid[port]]] <= 1'b0;
+          burst_read[port][row_bid[port]] <= burst_read[port][row_bid[port]] + 1'b1;
+        end
+      end
+    end
+  end
+
   c_scatter_start :
   cover property (@(posedge clk) disable iff (!rst_n) start_valid && start_job.scatter);
 
   c_row_writes_on_both_ports :
   cover property (@(posedge clk) disable iff (!rst_n) row_writes[0] != '0 && row_writes[1] != '0);
 
+  c_row_writes_share_beat_across_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_shared_across_ports);
+
+  c_row_writes_share_beat_in_port :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_shared_in_port);
+
   c_row_write_error :
   cover property (@(posedge clk) disable iff (!rst_n) (row_bvalid & row_bready & row_berror) != '0);
 
   // reset
+  // Taken at the edge into reset, because the counts in the power-on reset are still random.
   c_reset_with_reads_in_flight :
-  cover property (@(posedge clk) !rst_n && (port0_bursts != '0 || port1_bursts != '0));
+  cover property (@(posedge clk) rst_n && (port0_bursts != '0 || port1_bursts != '0) ##1 !rst_n);
 
   c_reset_with_row_writes_in_flight :
-  cover property (@(posedge clk) !rst_n && row_writes != '0);
+  cover property (@(posedge clk) rst_n && row_writes != '0 ##1 !rst_n);
 
   c_apb_access_first_cycle_after_reset :
   cover property (@(posedge clk) !rst_n ##1 rst_n && psel);
@@ -173,6 +244,10 @@ bind mk_emb mk_emb_cov u_mk_emb_cov (
     .row_bvalid({m1_bvalid, m0_bvalid}),
     .row_bready({m1_bready, m0_bready}),
     .row_berror({m1_bresp[1], m0_bresp[1]}),
+    .row_awid({m1_awid, m0_awid}),
+    .row_awaddr({m1_awaddr, m0_awaddr}),
+    .row_awlen({m1_awlen, m0_awlen}),
+    .row_bid({m1_bid, m0_bid}),
     .start_valid(jobs.start_valid),
     .start_job(jobs.job[jobs.start_slot]),
     .index_error(events_streamer.index_error),
@@ -183,5 +258,5 @@ bind mk_emb mk_emb_cov u_mk_emb_cov (
     .table_write(regs.table_block.table_write_enable),
     .table_written(regs.table_block.table_address),
     .check_waiting(job_engine.check_state == 2'd1 && job_engine.check_seq != job_engine.fetch_seq),
-    .check_table(job_engine.check_descriptor[0][TABLE_ID_WIDTH-1:0])
+    .check_table(job_engine.check_descriptor[0][mk_pkg::TABLE_ID_WIDTH-1:0])
 );
