@@ -927,43 +927,280 @@ once, so the figure is the share of cycles with any data beat.
 Cover points
 ~~~~~~~~~~~~
 
-The update table's own events cannot be seen at the ports, so they belong in
-cover modules of the RTL. The cover modules of the top level, the job engine
-and the reduction datapath already hold scatter-add points (a scatter-add
-start, row writes on both ports, a row write error, a reset with row writes in
-flight, a job waiting behind a scatter-add job, the rounding to each 16-bit
-format, a held step waiting for a drain, a failed join), and the coverage
-check counts them. The points of the table below that belong to the update
-table and the row writer are not written as cover modules yet, so the coverage
-check does not count them. The tests that are meant to reach each one are
-listed.
+Most of what the update table, the close queue and the row writer decide
+cannot be seen at the ports, so it is counted by cover points in bound
+modules under ``dv/coverage`` (``mk_update_table_cov``,
+``mk_reduce_rows_cov``, ``mk_row_writer_cov`` and
+``mk_index_streamer_scatter_cov``) and by scatter-add points added to
+``mk_rob_cov`` and ``mk_emb_cov``. The counts of the two ports add up, and
+the coverage check of ``make test`` fails when any point is missed. The new
+units have no case statement on a state register. The action stage of the
+update table and the address side of the row writer keep their state in valid
+flags (``action_valid``, ``gradient_sent``, ``header_valid``,
+``second_pending``), and Verilator places no line or branch point on their
+continuous assignments, so each of their decisions is a cover point.
+
+The table gives the tests that hit each point in the run measured below. A
+count in parentheses is the number of the 43 tests of
+``dv/tb/tests_scatter.txt`` that hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Shows
+     - Hit by
+   * - ``mk_update_table_cov.c_open_destination``
+     - An occurrence of an absent row opens a destination.
+     - every test (43)
+   * - ``c_join_open_destination``
+     - An occurrence joins a destination found in the table.
+     - ``scatter_repeat_pending``, ``scatter_alternating`` (32)
+   * - ``c_join_row_in_action_stage``
+     - An occurrence joins the row that the occurrence ahead of it opened or
+       joined in the cycle before, which the table does not show yet.
+     - ``scatter_same_row``, ``scatter_repeat_pending`` (35)
+   * - ``c_wait_on_closing_row``
+     - An occurrence waits for the last write response of its closing row.
+     - ``scatter_close_recur``, ``scatter_small_rows`` (15)
+   * - ``c_open_after_wait``
+     - That occurrence opens the row again once the write is answered.
+     - ``scatter_close_recur``, ``scatter_odd_rows`` (15)
+   * - ``c_close_table_full``
+     - A close on demand with all 64 destinations open (rows of one or two
+       accumulator words).
+     - ``perf_scatter_fp16_d128``, ``scatter_small_rows`` (16)
+   * - ``c_close_accumulator_full``
+     - A close on demand when the accumulator words are taken (rows of three
+       words or more).
+     - ``scatter_close_recur``, ``scatter_victim_busy`` (10)
+   * - ``c_close_end_of_stream``
+     - A close at the end-of-stream marker.
+     - every test but ``scatter_abort_split`` (42)
+   * - ``c_close_oldest_of_several``
+     - A close on demand with several idle destinations, where the least
+       recently joined one is not the lowest numbered.
+     - ``scatter_close_recur``, ``perf_scatter_fp16_d128`` (18)
+   * - ``c_close_meets_compare``
+     - The row being closed is the row of the occurrence in the compare stage,
+       which must then wait.
+     - ``scatter_close_recur``, ``scatter_small_rows`` (11)
+   * - ``c_demand_without_idle_destination``
+     - An occurrence needs a destination while every open one has steps in
+       flight, so nothing can close.
+     - ``scatter_victim_busy``, ``perf_scatter_fp16_d128`` (22)
+   * - ``c_request_queue_full``
+     - The queue to the reorder buffer is full and holds the action stage.
+     - ``scatter_close_recur``, ``scatter_small_rows`` (30)
+   * - ``c_gradient_buffer_full``
+     - A bag's gradient load waits for room in the gradient buffer.
+     - ``scatter_rows_4k``, ``scatter_abort_then_scatter``, ``scatter_random``
+       (6)
+   * - ``c_closing_rows_full``
+     - A close waits because 64 rows are closing.
+     - ``scatter_abort_inflight``, ``scatter_small_rows_long`` (2)
+   * - ``c_occurrence_dropped``
+     - An occurrence of an aborted job is dropped.
+     - ``scatter_abort_inflight``, ``scatter_abort_split``, ``scatter_range``
+       (5)
+   * - ``c_destinations_dropped``
+     - The end-of-stream marker of an aborted job drops the open destinations.
+     - ``scatter_abort_inflight``, ``scatter_row_error_abort`` (8)
+   * - ``c_end_of_stream_after_abort``
+     - The table reports the port done for an aborted job.
+     - ``scatter_abort_inflight``, ``scatter_abort_queue`` (8)
+   * - ``mk_reduce_rows_cov.c_close_queue_full``
+     - A close waits because the datapath's close queue holds eight rows.
+     - ``perf_scatter_fp16_d128``, ``scatter_small_rows`` (14)
+   * - ``c_close_queue_four_rows``
+     - Four or more closed rows wait for their drain.
+     - ``perf_scatter_fp16_d128``, ``scatter_close_recur`` (22)
+   * - ``c_failed_row_drained``
+     - A destination whose opening read failed is drained without a write.
+     - ``scatter_row_error_zero``, ``scatter_reuse_read_error``
+   * - ``c_row_without_update_drained``
+     - A destination whose every update was dropped is drained without a
+       write.
+     - ``scatter_gradient_error``
+   * - ``c_drain_waits_for_writer``
+     - A drained row waits for the row writer to take its header.
+     - ``scatter_small_rows``, ``scatter_odd_rows_3``
+   * - ``mk_row_writer_cov.c_row_written_in_two_bursts``
+     - A row across 4 KB is written in two bursts.
+     - ``scatter_rows_4k``, ``scatter_abort_split`` (17)
+   * - ``c_second_burst_waits``
+     - The second burst of such a row waits for ``awready``.
+     - ``scatter_rows_4k``, ``scatter_odd_rows`` (14)
+   * - ``c_abort_between_two_bursts``
+     - A job is aborted after the first burst address of a row across 4 KB is
+       presented and before the second is taken.
+     - ``scatter_abort_split``
+   * - ``c_abort_with_row_writes_in_flight``
+     - A job is aborted with row writes awaiting responses.
+     - ``scatter_abort_inflight``, ``scatter_abort_queue``,
+       ``scatter_abort_split``, ``scatter_reuse_read_error``
+   * - ``c_aborted_row_dropped``, ``c_failed_row_dropped``
+     - A closed row of an aborted job, or a failed row, leaves without a
+       write.
+     - ``scatter_abort_inflight``, ``scatter_row_error_zero`` and others (4
+       and 3)
+   * - ``c_drop_waits_for_response``
+     - A dropped row waits for a cycle without a write response.
+     - ``scatter_abort_inflight``
+   * - ``c_row_queue_full``
+     - The queue of rows between the address and data sides is full.
+     - ``scatter_random_21``
+   * - ``c_beat_waits_for_address``
+     - A packed beat waits for the address of its burst.
+     - ``scatter_close_recur``, ``scatter_abort_split`` (11)
+   * - ``c_beat_buffer_full``
+     - Packing stops because eight beats wait for ``wready``.
+     - ``perf_scatter_fp16_d128``, ``scatter_rows_4k`` (21)
+   * - ``c_write_response_out_of_order``
+     - The last response of a row arrives while an older row still waits.
+     - ``perf_scatter_fp16_d128``, ``scatter_small_rows`` (28)
+   * - ``c_write_decerr``
+     - DECERR on a row write.
+     - ``scatter_row_error_zero``
+   * - ``c_write_slverr``
+     - SLVERR on a row write.
+     - missed (see below)
+   * - ``mk_rob_cov.c_scatter_row_read_slverr``
+     - SLVERR on the opening read of a row.
+     - ``scatter_row_error_zero``, ``scatter_reuse_read_error``
+   * - ``c_scatter_row_read_decerr``
+     - DECERR on the opening read of a row.
+     - ``scatter_row_error_abort``
+   * - ``c_scatter_gradient_read_error``
+     - An error response on a gradient read.
+     - ``scatter_gradient_error``
+   * - ``mk_index_streamer_scatter_cov.c_range_zero``, ``c_range_zero_mid_bag``
+     - An out-of-range index under the zero rule, anywhere and with indices of
+       its bag before and after it.
+     - ``scatter_range``, ``scatter_random_21``, ``scatter_random_shared``
+   * - ``c_range_abort``, ``c_range_abort_mid_bag``
+     - The same under the abort rule.
+     - ``scatter_range``
+   * - ``c_stop_ends_stream``
+     - An abort ends a job's index stream early.
+     - ``scatter_abort_inflight``, ``scatter_abort_queue``, ``scatter_range``
+   * - ``c_pair_to_both_ports``
+     - Two indices taken in one cycle go to different ports.
+     - ``perf_scatter_fp16_d128``, ``scatter_alternating`` (36)
+   * - ``c_record_queues_full``
+     - The port record queues hold the group stage.
+     - the four ``perf_scatter`` tests, ``scatter_abort_inflight``
+   * - ``c_mean_reciprocal``
+     - A mean bag's reciprocal leaves the divider.
+     - ``scatter_formats``, ``scatter_across_bags`` (24)
+   * - ``mk_emb_cov.c_row_writes_share_beat_across_ports``
+     - Both ports have row writes outstanding to the same 64-byte beat.
+     - ``scatter_small_rows``, ``scatter_odd_rows`` (16)
+   * - ``c_row_writes_share_beat_in_port``
+     - Two rows of one port have writes outstanding to the same beat.
+     - ``scatter_small_rows``, ``scatter_odd_rows`` (12)
+
+The earlier scatter-add points of ``mk_emb_cov``, ``mk_job_engine_cov``,
+``mk_reduce_cov`` and ``mk_unpack_cov`` (a scatter-add start, row writes on
+both ports, a row write error, a reset with row writes in flight, a job
+waiting behind a scatter-add job, a scatter-add job waiting for slots, an
+aborted scatter-add job, rounding to each 16-bit table format, a kept row
+value and a failed join, a step held for a drain, join steps and gradient
+loads of each format) are also hit by these tests.
+``c_reset_with_row_writes_in_flight`` and ``c_reset_with_reads_in_flight`` are
+taken at the edge into a reset, because in the power-on reset the counts they
+test still hold random values.
+
+Two conditions are left to the unit testbenches. All 16 write IDs of a port
+full (64 rows awaiting responses) needs every closing row in the writer at
+once, which no top-level test reaches. The ``row_writer`` testbench reaches
+64 rows outstanding in its small-row phase and checks it. A second burst
+address issued after the abort, with the first burst address still waiting
+for ``awready`` when the abort is taken, is counted by the same testbench
+(``second_bursts_after_abort``).
+
+Coverage of the scatter-add RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures were measured on the unit testbenches of the units that hold
+scatter-add logic and the tests of ``dv/tb/tests_scatter.txt``, both seeds of
+each unit testbench and every variant, with coverage on:
+
+.. code-block:: sh
+
+   python3 dv/run_tests.py --build build/cv --jobs 2 --coverage \
+     --tests 'update_table row_writer reduce index_streamer row_addr unpack rob scatter_* perf_scatter_*'
+   python3 dv/coverage/check.py --data build/cv/coverage --per-file \
+     --files 'rtl/port/mk_update_table*' 'rtl/port/mk_row_writer*' \
+       'rtl/ctrl/mk_index_streamer_scatter.sv' 'rtl/port/mk_reduce*' \
+       'rtl/port/mk_row_addr*' 'rtl/port/mk_unpack.sv' 'rtl/port/mk_rob*' \
+     --covers 'mk_update_table_cov.*' 'mk_row_writer_cov.*' 'mk_reduce_rows_cov.*' \
+       'mk_index_streamer_scatter_cov.*' 'mk_rob_cov.c_scatter_*' 'mk_emb_cov.c_row_write*' \
+       'mk_emb_cov.c_scatter_*' 'mk_reduce_cov.c_scatter_*' 'mk_unpack_cov.c_join_*' \
+       'mk_unpack_cov.c_gradient_*' 'mk_job_engine_cov.c_scatter_*' \
+       'mk_job_engine_cov.c_job_waits_behind_scatter'
+
+The runs were made in separate invocations of ``dv/run_tests.py`` into the
+same folder (unit testbenches, then the top-level tests), and the check was
+given their joined run lists with ``--runs``. The whole files are counted,
+gather logic included, so the scatter-add parts of ``mk_reduce``,
+``mk_row_addr``, ``mk_unpack`` and ``mk_rob`` are at least as well covered as
+their files.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Where it is required
-   * - Join of an open destination
-     - ``scatter_repeat_pending``, ``scatter_same_row``, ``scatter_alternating``
-   * - Open of an absent row
-     - Every scatter-add test
-   * - Occurrence waiting on a closing row
-     - ``scatter_close_recur``, ``scatter_alternating``
-   * - Close on demand (accumulator full)
-     - ``scatter_close_recur``, ``perf_scatter_fp16_d128``
-   * - Close at the end-of-stream marker
-     - Every scatter-add test
-   * - Row read error, gradient read error, row write error
-     - ``scatter_row_error_zero``, ``scatter_row_error_abort``,
-       ``scatter_gradient_error``
-   * - Abort with row writes in flight
-     - ``scatter_abort_inflight``, ``scatter_abort_queue``
-   * - Abort between the two bursts of a row across 4 KB
-     - ``scatter_abort_split``
-   * - Row written in two bursts across 4 KB
-     - ``scatter_rows_4k``, ``scatter_abort_split``
-   * - Read of a beat shared with a row under write, of either port
-     - ``scatter_small_rows`` (checked at the ports)
+   * - Design file
+     - Source lines
+     - Branches
+   * - ``mk_update_table.sv``
+     - 192 of 192
+     - 60 of 60
+   * - ``mk_update_table_age.sv``
+     - 14 of 14
+     - 4 of 4
+   * - ``mk_row_writer.sv``
+     - 41 of 41
+     - 18 of 18
+   * - ``mk_row_writer_pack.sv``
+     - 75 of 75
+     - 36 of 36
+   * - ``mk_row_writer_response.sv``
+     - 70 of 70
+     - 24 of 24
+   * - ``mk_index_streamer_scatter.sv``
+     - 203 of 207 (98.1%)
+     - 79 of 82 (96.3%)
+   * - ``mk_reduce.sv``, ``mk_reduce_rows.sv``, ``mk_reduce_bags.sv``,
+       ``mk_reduce_group.sv``
+     - 234 of 234
+     - 132 of 132
+   * - ``mk_row_addr.sv`` and its three submodules
+     - 292 of 292
+     - 122 of 122
+   * - ``mk_unpack.sv``
+     - 151 of 151
+     - 68 of 68
+   * - ``mk_rob.sv``, ``mk_rob_lookup.sv``, ``mk_rob_tracker.sv``
+     - 297 of 297
+     - 188 of 188
+   * - All of the above
+     - 1,569 of 1,573 (99.7%)
+     - 731 of 734 (99.6%)
+
+62 of the 63 cover points selected are hit. The exclusion of the drain state
+machine's default arm in ``mk_reduce_bags.sv`` applies, and no new exclusion
+was needed. Two things are missed:
+
+* ``c_write_slverr``. No test answers a row write with SLVERR.
+  ``scatter_row_error_abort`` places SLVERR on the write of row 20, but the
+  job is aborted by the DECERR on row 11 before row 20 closes, and the
+  aborted job's destinations are dropped without a write.
+* The branch at ``mk_index_streamer_scatter.sv`` lines 335 and 336, where an
+  out-of-range index waits because an array or offset error log entry is
+  pending in the same cycle. The gather former's copy of this branch is missed
+  by its own unit testbench too.
 
 Formal proof
 ------------
@@ -1164,6 +1401,11 @@ state machine (job engine and its descriptor check, index streamer, output
 writer, control manager, register block, power controller and the cache's way
 change) is missed, when a cover point is missed, or when an exclusion matches
 nothing. ``make coverage`` runs the same and also writes annotated sources.
+For a run of part of the tests, ``--files`` and ``--covers`` limit the
+figures and every check to the design files and cover points that match their
+glob patterns, and exclusions outside them are not reported as unused.
+``--per-file`` adds the source lines and branches of each design file. Without
+these options the check counts the whole design.
 ``dv/coverage/exclusions.txt`` lists each excluded line with its reason:
 default arms of state machines, a case the APB protocol forbids, a counter that
 saturates only after 2^32 flagged rows, functions that Verilator evaluates at
