@@ -399,6 +399,8 @@ void RowWriteSubordinate::clear_statistics() {
   first_request_cycle = UINT64_MAX;
   last_data_cycle = 0;
   max_outstanding = 0;
+  slverr_responses = 0;
+  decerr_responses = 0;
 }
 
 size_t RowWriteSubordinate::outstanding_in(uint64_t base, uint64_t size) const {
@@ -513,6 +515,8 @@ void RowWriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const Row
   if (b_fire) {
     RowWriteBurst& burst = responses_[bid].front();
     for (uint32_t beat = 0; beat < burst.beats; beat++) pending_.remove(burst.address / 64 + beat, burst.strobes[beat]);
+    if (burst.response == kRespSlverr) slverr_responses++;
+    if (burst.response == kRespDecerr) decerr_responses++;
     if (on_response) on_response(burst, cycle);
     responses_[bid].pop_front();
     responses_outstanding_--;

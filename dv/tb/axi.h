@@ -15,6 +15,10 @@
 
 namespace tb {
 
+// xresp codes
+constexpr uint32_t kRespSlverr = 2;
+constexpr uint32_t kRespDecerr = 3;
+
 class Rng {
  public:
   explicit Rng(uint64_t seed = 1) : engine_(seed) {}
@@ -297,6 +301,9 @@ class RowWriteSubordinate {
   uint64_t first_request_cycle = UINT64_MAX;
   uint64_t last_data_cycle = 0;
   size_t max_outstanding = 0;
+  // error responses handed over on B
+  uint64_t slverr_responses = 0;
+  uint64_t decerr_responses = 0;
   void clear_statistics();
 
  private:
