@@ -854,7 +854,19 @@ otherwise it runs with the ``short`` profile and clock gating on.
      -
    * - ``scatter_row_error_zero``, ``scatter_row_error_abort``
      - SLVERR on a row read and DECERR on a row write of repeated rows under
-       the zero rule, DECERR and SLVERR under the abort rule.
+       the zero rule. Under the abort rule the read answers DECERR and ends
+       the job with READ_ERROR. The row given SLVERR on its write is then
+       normally dropped with the open destinations before it closes, so no
+       SLVERR write response is expected here.
+     -
+   * - ``scatter_write_slverr``
+     - SLVERR on the writes of an FP16 row of each port under the zero rule,
+       then SLVERR and DECERR on the writes of two FP32 rows under the abort
+       rule, with a job queued behind each. Both jobs must end WRITE_ERROR,
+       with a log entry (code 6) from the port of each failed row and every
+       other row updated, and the memory model must have given at least one
+       SLVERR (and one DECERR) write response. The failed rows are refilled
+       and read again by a gather and a scatter-add job, which must end OK.
      -
    * - ``scatter_reuse_read_error``
      - P2 of the update protocol model. One bag names eight FP32 rows of
@@ -1135,10 +1147,10 @@ count in parentheses is the number of the 43 tests of
      - ``perf_scatter_fp16_d128``, ``scatter_small_rows`` (28)
    * - ``c_write_decerr``
      - DECERR on a row write.
-     - ``scatter_row_error_zero``
+     - ``scatter_row_error_zero``, ``scatter_write_slverr``
    * - ``c_write_slverr``
      - SLVERR on a row write.
-     - missed (see below)
+     - ``scatter_write_slverr``, ``scatter_random_errors`` (see below)
    * - ``mk_rob_cov.c_scatter_row_read_slverr``
      - SLVERR on the opening read of a row.
      - ``scatter_row_error_zero``, ``scatter_reuse_read_error``
@@ -1262,18 +1274,24 @@ their files.
      - 1,569 of 1,573 (99.7%)
      - 731 of 734 (99.6%)
 
-62 of the 63 cover points selected are hit. The exclusion of the drain state
-machine's default arm in ``mk_reduce_bags.sv`` applies, and no new exclusion
-was needed. Two things are missed:
+62 of the 63 cover points selected were hit in that run. The exclusion of
+the drain state machine's default arm in ``mk_reduce_bags.sv`` applies, and no
+new exclusion was needed.
 
-* ``c_write_slverr``. No test answers a row write with SLVERR.
-  ``scatter_row_error_abort`` places SLVERR on the write of row 20, but the
-  job is aborted by the DECERR on row 11 before row 20 closes, and the
-  aborted job's destinations are dropped without a write.
-* The branch at ``mk_index_streamer_scatter.sv`` lines 335 and 336, where an
-  out-of-range index waits because an array or offset error log entry is
-  pending in the same cycle. The gather former's copy of this branch is missed
-  by its own unit testbench too.
+The point missed in that run, ``c_write_slverr``, is reached by
+``scatter_write_slverr``, which was added after it. The figures above do not
+include that test. It was run with ``scatter_row_error_zero``,
+``scatter_row_error_abort`` and ``scatter_random_errors`` into one folder and
+checked with ``--files 'rtl/port/mk_row_writer*' --covers
+'mk_row_writer_cov.*'``. ``c_write_slverr`` was hit 3 times by
+``scatter_write_slverr`` and 2 times by ``scatter_random_errors``, and never
+by ``scatter_row_error_abort``, whose abort drops the row with SLVERR on its
+write before it closes.
+
+One branch is missed, at ``mk_index_streamer_scatter.sv`` lines 335 and 336,
+where an out-of-range index waits because an array or offset error log entry
+is pending in the same cycle. The gather former's copy of this branch is
+missed by its own unit testbench too.
 
 Formal proof
 ------------

@@ -386,8 +386,9 @@ void clear_errors(Env& env) {
   env.model.clear_errors();
 }
 
-// row 11's read and row 20's write fail, SLVERR and DECERR under the zero rule and the other way
-// round under the abort rule
+// Row 11's read answers SLVERR and row 20's write DECERR under the zero rule. Under the abort rule
+// row 11's read answers DECERR and aborts the job, which normally drops row 20 before it closes, so
+// the SLVERR placed on its write is not expected to be given.
 void scatter_row_errors(Env& env, bool abort_rule) {
   start(env);
   const Table table = env.create_table(abort_rule ? 423 : 422, 40, 48, mk::kBf16);
@@ -409,6 +410,98 @@ void scatter_row_errors(Env& env, bool abort_rule) {
 
 void test_scatter_row_error_zero(Env& env) { scatter_row_errors(env, false); }
 void test_scatter_row_error_abort(Env& env) { scatter_row_errors(env, true); }
+
+uint64_t write_responses(Env& env, uint32_t response) {
+  uint64_t count = 0;
+  for (const RowWriteSubordinate& write : env.h.row_write)
+    count += response == kRespSlverr ? write.slverr_responses : write.decerr_responses;
+  return count;
+}
+
+// the model must see each row written and failing, logged by the row's own port, and the job ending WRITE_ERROR
+void expect_predicted_write_errors(Env& env, uint32_t seq, const std::vector<uint64_t>& rows, const char* name) {
+  const mk::JobPrediction& p = env.prediction(seq);
+  if (p.statuses != std::set<uint32_t>{mk::kStatusWriteError})
+    fail(format("%s: the model does not predict WRITE_ERROR alone for job %u", name, seq));
+  for (uint64_t index : rows) {
+    const mk::ScatterRow* failing = nullptr;
+    for (const mk::ScatterRow& row : p.scatter.rows)
+      if (row.index == index && row.write_error && row.may_write()) failing = &row;
+    bool logged = false;
+    for (const mk::LogBound& bound : p.log_bounded)
+      logged |= failing && bound.entry.code == mk::kLogOutputWrite && bound.entry.detail == failing->address &&
+                bound.entry.source == mk::kSourcePort0 + mk::row_port(index) && bound.min >= 1;
+    if (!logged)
+      fail(format("%s: job %u, the model predicts no failing write of row %llu from port %u", name, seq,
+                  (unsigned long long)index, mk::row_port(index)));
+  }
+}
+
+// Row write errors end a job with WRITE_ERROR under both rules and fail only their own rows. The
+// failed rows are refilled before they are read again, because their bytes are undefined.
+void test_scatter_write_slverr(Env& env) {
+  const char* name = "scatter_write_slverr";
+  start(env);
+  const Table first = env.create_table(429, 48, 96, mk::kFp16);
+  const Table second = env.create_table(445, 40, 64, mk::kFp32);
+  const Table other = env.create_table(446, 32, 40, mk::kBf16);
+
+  // zero rule, SLVERR on a row of each port
+  const uint64_t row_a = port_rows(0, 3)[2];
+  const uint64_t row_b = port_rows(1, 2)[1];
+  add_error(env, error_at(row_address(first, row_a) + 2, kRespSlverr, true));
+  add_error(env, error_at(row_address(first, row_b) + 150, kRespSlverr, true));
+  Bags bags = env.random_bags(8, 1, 6, first.rows());
+  bags[1].insert(bags[1].begin() + 1, row_a);
+  bags[2].insert(bags[2].begin(), row_b);
+  bags[5].push_back(row_a);
+  bags[6].insert(bags[6].end(), {row_a, row_b, row_a});
+  uint64_t slverr = write_responses(env, kRespSlverr);
+  const uint32_t zero_job = submit(env, scatter_spec(first, bags, mk::kWeightedSum, mk::kOutFp16));
+  expect_predicted_write_errors(env, zero_job, {row_a, row_b}, name);
+  const uint32_t gather_job = submit(env, spec_for(other, env.random_bags(6, 1, 8, other.rows())));
+  finish(env, name);
+  expect_status(env, zero_job, mk::kStatusWriteError);
+  expect_status(env, gather_job, mk::kStatusOk);
+  if (env.record(zero_job).flagged_rows != 0)
+    fail(format("%s: FLAGGED_ROWS %u, expected 0", name, env.record(zero_job).flagged_rows));
+  if (write_responses(env, kRespSlverr) == slverr) fail(format("%s: no row write was answered with SLVERR", name));
+
+  // abort rule, SLVERR and DECERR
+  const uint64_t row_c = port_rows(1, 2)[1];
+  const uint64_t row_d = port_rows(0, 1)[0];
+  add_error(env, error_at(row_address(second, row_c) + 200, kRespSlverr, true));
+  add_error(env, error_at(row_address(second, row_d) + 64, kRespDecerr, true));
+  bags = env.random_bags(10, 2, 6, second.rows());
+  bags[0].push_back(row_c);
+  bags[3].insert(bags[3].begin() + 1, row_d);
+  bags[7].insert(bags[7].end(), {row_d, row_c});
+  JobSpec spec = scatter_spec(second, bags, mk::kMean, mk::kOutBf16);
+  spec.abort_rule = true;
+  slverr = write_responses(env, kRespSlverr);
+  const uint64_t decerr = write_responses(env, kRespDecerr);
+  const uint32_t abort_job = submit(env, spec);
+  expect_predicted_write_errors(env, abort_job, {row_c, row_d}, name);
+  const uint32_t scatter_job = submit_scatter(env, other, env.random_bags(6, 1, 8, other.rows()), mk::kSum);
+  finish(env, name);
+  expect_status(env, abort_job, mk::kStatusWriteError);
+  expect_status(env, scatter_job, mk::kStatusOk);
+  if (write_responses(env, kRespSlverr) == slverr) fail(format("%s: no row write was answered with SLVERR", name));
+  if (write_responses(env, kRespDecerr) == decerr) fail(format("%s: no row write was answered with DECERR", name));
+
+  // failed rows refilled and read again
+  clear_errors(env);
+  for (uint64_t row : {row_a, row_b}) env.fill_row(first, row, Values::kSmall);
+  for (uint64_t row : {row_c, row_d}) env.fill_row(second, row, Values::kSmall);
+  env.write(reg::kCacheInvalidate, 1);
+  const uint32_t gather_again = submit(env, spec_for(first, {{row_a, 1, row_b}, {row_b}, {row_a, row_a}}));
+  const uint32_t scatter_again = submit_scatter(env, second, {{row_c, row_d, 3}, {row_d}}, mk::kWeightedSum);
+  finish(env, name);
+  expect_status(env, gather_again, mk::kStatusOk);
+  expect_status(env, scatter_again, mk::kStatusOk);
+  printf("%s: row write responses SLVERR %llu DECERR %llu\n", name,
+         (unsigned long long)write_responses(env, kRespSlverr), (unsigned long long)write_responses(env, kRespDecerr));
+}
 
 // Row A closes for row C while AW is held, and C's opening read fails in the destination that A
 // left, so the error returns before A is written. A's second occurrence must start from A's write.
@@ -1164,6 +1257,7 @@ const TestRegistration registrations[] = {
     {"scatter_range", test_scatter_range},
     {"scatter_row_error_zero", test_scatter_row_error_zero},
     {"scatter_row_error_abort", test_scatter_row_error_abort},
+    {"scatter_write_slverr", test_scatter_write_slverr},
     {"scatter_reuse_read_error", test_scatter_reuse_read_error},
     {"scatter_gradient_error", test_scatter_gradient_error},
     {"scatter_array_error", test_scatter_array_error},
