@@ -15,10 +15,14 @@ set units {
   port0/u_rob
   port0/u_unpack
   port0/u_reduce
+  port0/u_update_table
+  port0/u_row_writer
   port1/u_row_addr
   port1/u_rob
   port1/u_unpack
   port1/u_reduce
+  port1/u_update_table
+  port1/u_row_writer
   out_writer
   power_ctrl
 }
