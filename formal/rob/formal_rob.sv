@@ -17,7 +17,8 @@ module formal_rob (
     input logic result_reserved,
     input mk_pkg::cache_way_t result_way,
     input logic fill_ready,
-    input logic [3:0] chosen_slot
+    input logic [3:0] chosen_slot,
+    input logic [2:0] chosen_entry
 );
 
   import mk_pkg::*;
@@ -206,6 +207,15 @@ module formal_rob (
 
   always_comb begin
     if (!initial_cycle) assume (chosen_slot == chosen_slot_before);
+  end
+
+  // likewise one entry for the count of its unwritten beats
+  logic [2:0] chosen_entry_before;
+
+  always_ff @(posedge clk) chosen_entry_before <= chosen_entry;
+
+  always_comb begin
+    if (!initial_cycle) chosen_entry_held : assume (chosen_entry == chosen_entry_before);
   end
 
   // strengthening invariants, so that the tag properties are inductive
@@ -529,6 +539,133 @@ module formal_rob (
 
   assign tracker_bad = runs_bad || bursts_bad;
 
+  // Unwritten beats of every entry, kept by the harness by where they wait: not yet popped from the
+  // lookup queue, in the open run, in the tracker queue and in bursts. Each count is checked against
+  // the places that hold those beats, so that no proof step follows beats across two of them.
+  beats_t lookup_beats[ENTRIES];
+  beats_t run_beats[ENTRIES];
+  beats_t queue_beats[ENTRIES];
+  beats_t burst_beats[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic   popped_here;
+      logic   missed_here;
+      logic   pushed_here;
+      logic   formed_here;
+      logic   written_here;
+      beats_t formed_beats;
+      popped_here  = u_rob.u_lookup.result_pop && u_rob.u_lookup.result_entry == entry_t'(e);
+      missed_here  = popped_here && !u_rob.u_lookup.result_head.hit;
+      pushed_here  = u_rob.run_valid && u_rob.run_ready && u_rob.run_entry == entry_t'(e);
+      formed_here  = u_rob.u_tracker.ar_load && u_rob.u_tracker.head.entry == entry_t'(e);
+      written_here = u_rob.read_write && u_rob.write_entry == entry_t'(e);
+      formed_beats = formed_here ? u_rob.u_tracker.burst_length : '0;
+      if (!rst_n) begin
+        lookup_beats[e] <= '0;
+        run_beats[e] <= '0;
+        queue_beats[e] <= '0;
+        burst_beats[e] <= '0;
+      end else if (u_rob.accept && u_rob.alloc_entry == entry_t'(e)) begin
+        lookup_beats[e] <= u_rob.lookup ? u_rob.need_beats : '0;
+        run_beats[e] <= '0;
+        queue_beats[e] <= u_rob.direct_push ? u_rob.need_beats : '0;
+        burst_beats[e] <= '0;
+      end else begin
+        lookup_beats[e] <= lookup_beats[e] - beats_t'(popped_here);
+        run_beats[e] <= pushed_here ? '0 : run_beats[e] + beats_t'(missed_here);
+        queue_beats[e] <= queue_beats[e] + (pushed_here ? run_beats[e] + beats_t'(missed_here) : '0) -
+            formed_beats;
+        burst_beats[e] <= burst_beats[e] + formed_beats - beats_t'(written_here);
+      end
+    end
+  end
+
+  // Every term is a 7-bit difference and the sums are wide enough for all of them, so they never
+  // wrap.
+  typedef logic [11:0] beat_count_t;
+
+  function automatic beat_count_t lookup_side(entry_t e);
+    beat_count_t count;
+    count = '0;
+    for (int p = 0; p < 16; p++) begin
+      if (row_live[p] && u_rob.u_lookup.rows[p].entry == e) begin
+        beats_t taken;
+        taken = 4'(p) == row_result[3:0] ? popped : '0;
+        count = count + beat_count_t'(beats_t'(u_rob.u_lookup.rows[p].beats - taken));
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic beat_count_t run_side(entry_t e);
+    if (u_rob.u_lookup.run_open && u_rob.u_lookup.rows[row_result[3:0]].entry == e) begin
+      return beat_count_t'(beats_t'(popped - u_rob.u_lookup.run_start));
+    end
+    return '0;
+  endfunction
+
+  function automatic beat_count_t queue_side(entry_t e);
+    beat_count_t count;
+    count = '0;
+    for (int index = 0; index < 4; index++) begin
+      logic [1:0] position;
+      beats_t first;
+      position = 2'(index) - u_rob.u_tracker.queue_read;
+      first = position == '0 && u_rob.u_tracker.part ? u_rob.u_tracker.first_length : '0;
+      if (3'(position) < u_rob.u_tracker.queue_count && u_rob.u_tracker.queue[index].entry == e) begin
+        count = count + beat_count_t'(beats_t'(u_rob.u_tracker.queue[index].beats - first));
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic beat_count_t burst_side(entry_t e);
+    beat_count_t count;
+    count = '0;
+    for (int id = 0; id < IDS; id++) begin
+      for (int index = 0; index < READS_PER_ID; index++) begin
+        logic position;
+        logic [6:0] length;
+        logic [6:0] received;
+        position = 1'(index) - u_rob.u_tracker.fifo_read[id];
+        length   = 7'(u_rob.u_tracker.burst_table[id*READS_PER_ID+index].last) + 7'd1;
+        received = position == 1'b0 ? 7'(u_rob.u_tracker.received[id]) : '0;
+        if (2'(position) < u_rob.u_tracker.outstanding[id] &&
+            u_rob.u_tracker.burst_table[id*READS_PER_ID+index].entry == e) begin
+          count = count + beat_count_t'(beats_t'(length - received));
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // the four counts add up to the entry's remaining beats, without wrapping
+  function automatic logic [4:0] counts_wrong(entry_t e);
+    return {
+      9'(u_rob.remaining[e]) !=
+          9'(lookup_beats[e]) + 9'(run_beats[e]) + 9'(queue_beats[e]) + 9'(burst_beats[e]),
+      beat_count_t'(burst_beats[e]) != burst_side(e),
+      beat_count_t'(queue_beats[e]) != queue_side(e),
+      beat_count_t'(run_beats[e]) != run_side(e),
+      beat_count_t'(lookup_beats[e]) != lookup_side(e)
+    };
+  endfunction
+
+  logic remaining_bad;
+  logic [4:0] remaining_entry_bad;
+
+  // totals and lookup sides of every entry, which the rows group needs
+  always_comb begin
+    remaining_bad = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic [4:0] wrong;
+      wrong = counts_wrong(entry_t'(e));
+      if (wrong[4] || wrong[0]) remaining_bad = 1'b1;
+    end
+    remaining_entry_bad = counts_wrong(chosen_entry);
+  end
+
   // every unwritten owned beat slot is pending in exactly one place
   localparam int unsigned LOOKUP_HOLDERS = 16 + PLACES;
   localparam int unsigned READ_HOLDERS = 1 + 4 + IDS * READS_PER_ID;
@@ -636,6 +773,108 @@ module formal_rob (
       if (pending_wrong(4'(s)) != '0) pending_bad = 1'b1;
     end
     pending_slot_bad = pending_wrong(chosen_slot);
+  end
+
+  // Holder of the chosen slot, moved by the harness along the read of the slot. With it, "held by
+  // exactly one place" is an equality per place, so the proof step needs no count over places.
+  typedef logic [5:0] holder_t;
+
+  localparam holder_t HOLDER_NONE = 6'd0;
+  localparam holder_t HOLDER_LOOKUP = 6'd1;
+  localparam holder_t HOLDER_READ = 6'd32;
+  localparam int unsigned LOOKUP_REGISTER = 16 + PLACES - 1;
+  localparam int unsigned FIRST_STAGE = 16 + 8 + CACHE_LATENCY - 1;
+  localparam int unsigned LAST_STAGE = 16 + 8;
+  localparam int unsigned READ_QUEUE = 1;
+  localparam int unsigned READ_BURST = 5;
+
+  function automatic holder_t lookup_holder(int unsigned index);
+    return HOLDER_LOOKUP + 6'(index);
+  endfunction
+
+  function automatic holder_t read_holder(int unsigned index);
+    return HOLDER_READ + 6'(index);
+  endfunction
+
+  function automatic holder_t holder_after(beat_slot_t s, holder_t holder);
+    holder_t next;
+    holder_t issue_row;
+    holder_t oldest_result;
+    holder_t queue_head;
+    holder_t queue_tail;
+    holder_t burst_head;
+    holder_t burst_tail;
+    beat_slot_t alloc_offset;
+    beat_slot_t burst_offset;
+    logic beat_id;
+    logic chosen_id;
+    beat_id = u_rob.u_tracker.beat_id;
+    chosen_id = u_rob.u_tracker.chosen_id;
+    issue_row = lookup_holder(32'(row_issue[3:0]));
+    oldest_result = lookup_holder(16 + 32'(u_rob.u_lookup.result_read[2:0]));
+    queue_head = read_holder(READ_QUEUE + 32'(u_rob.u_tracker.queue_read));
+    queue_tail = read_holder(READ_QUEUE + 32'(u_rob.u_tracker.queue_write));
+    burst_head = read_holder(READ_BURST + {beat_id, u_rob.u_tracker.fifo_read[beat_id]});
+    burst_tail = read_holder(READ_BURST + {chosen_id, u_rob.u_tracker.fifo_write[chosen_id]});
+    alloc_offset = s - beat_alloc;
+    burst_offset = s - u_rob.u_tracker.head.slot;
+    next = holder;
+
+    // lookup issue, cache stages and results
+    if (holder == issue_row && u_rob.u_lookup.issue_load &&
+        s == u_rob.u_lookup.issue_slot + 4'(u_rob.u_lookup.issue_index)) begin
+      next = lookup_holder(LOOKUP_REGISTER);
+    end
+    if (holder == lookup_holder(LOOKUP_REGISTER) && cache.lookup_valid && cache.lookup_ready) begin
+      next = lookup_holder(FIRST_STAGE);
+    end
+    if (holder > lookup_holder(LAST_STAGE) && holder <= lookup_holder(FIRST_STAGE)) begin
+      next = holder - 6'd1;
+    end
+    if (holder == lookup_holder(LAST_STAGE)) begin
+      next = lookup_holder(16 + 32'(u_rob.u_lookup.result_write[2:0]));
+    end
+    if (holder == oldest_result && u_rob.u_lookup.result_pop) begin
+      if (u_rob.u_lookup.result_head.hit) next = HOLDER_NONE;
+      else if (u_rob.run_valid && u_rob.run_ready) next = queue_tail;
+      else next = read_holder(0);
+    end
+
+    // runs, queue, bursts and r beats
+    if (holder == read_holder(0) && u_rob.run_valid && u_rob.run_ready) next = queue_tail;
+    if (holder == queue_head && u_rob.u_tracker.ar_load &&
+        (u_rob.u_tracker.queue_pop || 7'(burst_offset) < u_rob.u_tracker.first_length)) begin
+      next = burst_tail;
+    end
+    if (holder == burst_head && u_rob.u_tracker.r_pop && s == u_rob.u_tracker.beat_slot) begin
+      next = HOLDER_NONE;
+    end
+
+    // new rows
+    if (u_rob.accept && 7'(alloc_offset) < u_rob.own_beats) begin
+      if (u_rob.lookup) next = lookup_holder(32'(row_write[3:0]));
+      else if (u_rob.direct_push) next = queue_tail;
+    end
+    return next;
+  endfunction
+
+  holder_t holder;
+  logic [2:0] holder_slot_bad;
+
+  always_ff @(posedge clk) holder <= rst_n ? holder_after(chosen_slot, holder) : HOLDER_NONE;
+
+  always_comb begin
+    logic [LOOKUP_HOLDERS-1:0] lookup_expected;
+    logic [READ_HOLDERS-1:0] read_expected;
+    logic waiting;
+    for (int k = 0; k < LOOKUP_HOLDERS; k++) lookup_expected[k] = holder == lookup_holder(k);
+    for (int k = 0; k < READ_HOLDERS; k++) read_expected[k] = holder == read_holder(k);
+    waiting = u_rob.u_mk_rob_chk.slot_owned[chosen_slot] && !u_rob.u_mk_rob_chk.slot_written[chosen_slot];
+    holder_slot_bad = {
+      waiting != (holder != HOLDER_NONE),
+      read_holders(chosen_slot) != read_expected,
+      lookup_holders(chosen_slot) != lookup_expected
+    };
   end
 
   // reservations and fills
@@ -967,6 +1206,45 @@ module formal_rob (
     end
   end
 
+  // full buffer of reads, beats back out of order, then a beat slot taken again
+  logic full_of_reads;
+  logic every_entry_reads;
+  logic older_unwritten;
+  logic returned_out_of_order;
+  logic [BEAT_SLOTS-1:0] slot_used;
+
+  always_comb begin
+    every_entry_reads = allocated_count == 4'(ENTRIES);
+    older_unwritten   = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!u_rob.reads[e]) every_entry_reads = 1'b0;
+      if (live[e] && position[e] < position[u_rob.write_entry] && u_rob.remaining[e] != '0)
+        older_unwritten = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_of_reads <= 1'b0;
+      returned_out_of_order <= 1'b0;
+      slot_used <= '0;
+    end else begin
+      if (every_entry_reads) full_of_reads <= 1'b1;
+      if (u_rob.read_write && older_unwritten) returned_out_of_order <= 1'b1;
+      for (int s = 0; s < BEAT_SLOTS; s++) begin
+        if (u_rob.u_mk_rob_chk.slot_owned[s]) slot_used[s] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      slot_reused_after_full :
+      cover (full_of_reads && returned_out_of_order && u_rob.accept &&
+          (u_rob.u_mk_rob_chk.allocated_slots & slot_used) != '0);
+    end
+  end
+
   // Invariants of the cycle before, assumed by group. A group proved with invariants of the cycle
   // before, and only the lower groups of the same cycle, is sound by induction on time. Each task
   // removes the assumptions it does not need, to keep its query small.
@@ -1023,6 +1301,17 @@ module formal_rob (
   assign pending_held = ~{pending_bad, reserve_bad};
   assign slot_held = ~{pending_slot_bad, reserve_slot_bad, fill_bad};
 
+  logic [2:0] holder_held;
+  logic [4:0] entry_held;
+  logic remaining_held;
+  logic [2:0] holder_before;
+  logic [4:0] entry_before;
+  logic remaining_before;
+
+  assign holder_held = ~holder_slot_bad;
+  assign entry_held = ~remaining_entry_bad;
+  assign remaining_held = !remaining_bad;
+
   always_ff @(posedge clk) begin
     lookup_before <= rst_n ? lookup_held : '1;
     order_before <= rst_n ? order_held : '1;
@@ -1032,6 +1321,9 @@ module formal_rob (
     pending_before <= rst_n ? pending_held : '1;
     bookkeeping_before <= rst_n ? bookkeeping_held : '1;
     slot_before <= rst_n ? slot_held : '1;
+    holder_before <= rst_n ? holder_held : '1;
+    entry_before <= rst_n ? entry_held : '1;
+    remaining_before <= rst_n ? remaining_held : '1;
   end
 
   always_comb begin
@@ -1048,6 +1340,9 @@ module formal_rob (
       tracker_held_before : assume (bookkeeping_before[1]);
       rows_held_before : assume (bookkeeping_before[0]);
       slot_held_before : assume (&slot_before);
+      holder_held_before : assume (&holder_before);
+      entry_held_before : assume (&entry_before);
+      remaining_held_before : assume (remaining_before);
     end
   end
 
@@ -1076,6 +1371,15 @@ module formal_rob (
       slot_held_while_unwritten : assert (!pending_slot_bad[3]);
       slot_held_only_while_unwritten : assert (!pending_slot_bad[4]);
       slot_reservation_consistent : assert (!reserve_slot_bad);
+      holder_matches_lookup : assert (!holder_slot_bad[0]);
+      holder_matches_read : assert (!holder_slot_bad[1]);
+      holder_while_unwritten : assert (!holder_slot_bad[2]);
+      entry_lookup_beats : assert (!remaining_entry_bad[0]);
+      entry_run_beats : assert (!remaining_entry_bad[1]);
+      entry_queue_beats : assert (!remaining_entry_bad[2]);
+      entry_burst_beats : assert (!remaining_entry_bad[3]);
+      entry_beats_add_up : assert (!remaining_entry_bad[4]);
+      remaining_beats_held : assert (!remaining_bad);
       fills_consistent : assert (!fill_bad);
       ids_consistent : assert (!ids_bad);
       queue_bounded : assert (!queue_bad);

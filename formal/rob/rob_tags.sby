@@ -1,6 +1,14 @@
 [tasks]
-pending prove
+entry_queue prove entries
+entry_bursts prove entries
+entry_total prove entries
+entry_lookup prove entries
+entry_run prove entries
+holders_lookup prove holders
+holders_read prove holders
+holders_written prove holders
 rows prove
+pending prove
 reservations prove
 tracker_runs prove
 tracker_bursts prove
@@ -14,24 +22,26 @@ regions prove
 ids prove
 order prove
 cover
+reuse
 bounded bmc
 
 [options]
 timeout 840
 prove: mode prove
 prove: depth 1
-pending: timeout 600
-rows: timeout 600
 # Every cover point is checked at step 15 alone, which each one reaches with the environment
 # idling where it needs to. Proving them unreachable at the earlier steps took most of the run.
 cover: mode cover
 cover: depth 16
 cover: skip 15
+reuse: mode cover
+reuse: depth 16
 bmc: mode bmc
-bmc: depth 7
+bmc: depth 12
 
 [engines]
 cover: smtbmc yices
+reuse: smtbmc yices
 bmc: abc bmc3
 prove: smtbmc bitwuzla
 
@@ -43,8 +53,9 @@ opt -fast
 
 # lookup and order stand on their own invariants of the cycle before, ids and regions add lookup
 # and order of the same cycle, and the groups above them all four. The slot groups are proved for
-# one freely chosen slot (see formal_rob.sv), so they assume only that slot's invariants of the
-# cycle before. rows takes every slot group and both tracker groups of the same cycle, and checks
+# one freely chosen slot and the entry groups for one freely chosen entry (see formal_rob.sv), so
+# they assume only that slot's or entry's invariants of the cycle before. holders, the entry groups
+# and rows take nothing of the same cycle, pending takes holders of the same cycle, and checks
 # every invariant of the same cycle.
 select -set lookup formal_rob/lookups_consistent formal_rob/unanswered_consistent
 select -set order formal_rob/entries_consistent formal_rob/states_consistent formal_rob/orders_consistent formal_rob/pipeline_consistent
@@ -52,6 +63,10 @@ select -set ids formal_rob/ids_consistent formal_rob/queue_bounded
 select -set regions formal_rob/regions_chained formal_rob/followers_consistent formal_rob/beats_bounded
 select -set slots formal_rob/slots_consistent formal_rob/written_consistent formal_rob/counts_consistent
 select -set pending formal_rob/slot_held_on_one_side formal_rob/slot_held_while_unwritten formal_rob/slot_held_only_while_unwritten
+select -set holders_lookup formal_rob/holder_matches_lookup
+select -set holders_read formal_rob/holder_matches_read
+select -set holders_written formal_rob/holder_while_unwritten
+select -set holders @holders_lookup @holders_read @holders_written %u %u
 select -set pending_lookup formal_rob/slot_held_in_lookup_once
 select -set pending_read formal_rob/slot_held_in_read_once
 select -set reservations formal_rob/slot_reservation_consistent
@@ -62,6 +77,13 @@ select -set tracker_runs formal_rob/runs_inside_regions
 select -set tracker_bursts formal_rob/bursts_inside_regions
 select -set tracker @tracker_runs @tracker_bursts %u
 select -set rows formal_rob/rows_consistent
+select -set entry_lookup formal_rob/entry_lookup_beats
+select -set entry_run formal_rob/entry_run_beats
+select -set entry_queue formal_rob/entry_queue_beats
+select -set entry_bursts formal_rob/entry_burst_beats
+select -set entry_total formal_rob/entry_beats_add_up
+select -set entry @entry_lookup @entry_run @entry_queue @entry_bursts @entry_total %u %u %u %u
+select -set every_entry formal_rob/remaining_beats_held
 select -set base @lookup @order @ids @regions %u %u %u
 select -set invariants @base @slots @slot_groups @every_slot @tracker @rows %u %u %u %u %u
 lookup: chformal -assert -remove formal_rob/t:$check @lookup %d
@@ -77,9 +99,14 @@ regions: chformal -assume -remove formal_rob/*_held_before formal_rob/order_held
 slots: chformal -assert -remove formal_rob/t:$check @base @slots %u %d
 slots: chformal -assert -assert2assume @base
 slots: chformal -assume -remove formal_rob/slot_held_before
-pending: chformal -assert -remove formal_rob/t:$check @base @pending %u %d
-pending: chformal -assert -assert2assume @base
-pending: chformal -assume -remove formal_rob/pending_held_before formal_rob/written_held_before
+~holders: chformal -assume -remove formal_rob/holder_held_before
+holders_lookup: chformal -assert -remove formal_rob/t:$check @holders_lookup %d
+holders_read: chformal -assert -remove formal_rob/t:$check @holders_read %d
+holders_written: chformal -assert -remove formal_rob/t:$check @holders_written %d
+holders: chformal -assume -remove formal_rob/pending_held_before formal_rob/slot_held_before formal_rob/rest_held_before formal_rob/rows_held_before formal_rob/entry_held_before formal_rob/remaining_held_before
+pending: chformal -assert -remove formal_rob/t:$check @holders @pending %u %d
+pending: chformal -assert -assert2assume @holders
+pending: chformal -assume -remove formal_rob/*_held_before
 pending_lookup: chformal -assert -remove formal_rob/t:$check @base @pending_lookup %u %d
 pending_lookup: chformal -assert -assert2assume @base
 pending_lookup: chformal -assume -remove formal_rob/pending_held_before
@@ -95,13 +122,29 @@ tracker_runs: chformal -assert -remove formal_rob/t:$check @base @tracker_runs %
 tracker_runs: chformal -assert -assert2assume @base
 tracker_bursts: chformal -assert -remove formal_rob/t:$check @base @tracker_bursts %u %d
 tracker_bursts: chformal -assert -assert2assume @base
-rows: chformal -assert -remove formal_rob/t:$check @base @slot_groups @every_slot @tracker @rows %u %u %u %u %d
-rows: chformal -assert -assert2assume @base @slot_groups @every_slot @tracker %u %u %u
+~entries: chformal -assume -remove formal_rob/entry_held_before formal_rob/chosen_entry_held
+~rows: chformal -assume -remove formal_rob/remaining_held_before
+entry_lookup: chformal -assert -remove formal_rob/t:$check @entry_lookup %d
+entry_lookup: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %d
+entry_run: chformal -assert -remove formal_rob/t:$check @entry_run %d
+entry_run: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %d
+entry_queue: chformal -assert -remove formal_rob/t:$check @entry_queue %d
+entry_queue: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %u %d
+entry_bursts: chformal -assert -remove formal_rob/t:$check @entry_bursts %d
+entry_bursts: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %d
+entry_total: chformal -assert -remove formal_rob/t:$check @entry_total %d
+entry_total: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/order_held_before formal_rob/counts_held_before %u %u %u %u %d
+rows: chformal -assert -remove formal_rob/t:$check @rows %d
+rows: chformal -assume -remove formal_rob/*_held_before formal_rob/rows_held_before formal_rob/remaining_held_before formal_rob/lookup_held_before formal_rob/order_held_before %u %u %u %d
+checks: chformal -assert -remove @holders @entry @every_entry %u %u
 checks: chformal -assert -assert2assume @invariants
 checks: chformal -assume -remove formal_rob/*_held_before
 cover: chformal -assume -remove formal_rob/*_held_before
+cover: chformal -cover -remove formal_rob/slot_reused_after_full
+reuse: chformal -assume -remove formal_rob/*_held_before
+reuse: chformal -cover -remove formal_rob/t:$check formal_rob/slot_reused_after_full %d
 bounded: chformal -assume -remove formal_rob/*_held_before
-bounded: chformal -assert -remove formal_rob/t:$check @pending @rows %u %d
+bounded: chformal -assert -remove formal_rob/t:$check @rows %d
 opt_clean
 
 [files]
