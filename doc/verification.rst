@@ -976,12 +976,9 @@ every input of the reorder buffer freely except for the assumptions below.
 Rows may be followers, cache lookups may hit or miss and reserve or not, fills
 are taken or held at will, and aborts, range rules, SLVERR and DECERR are free.
 Each group is proved unbounded by induction of depth one over strengthening
-invariants written in the harness, with a limit of 840 seconds per task and
-600 seconds for the pending and rows groups. The pending and rows groups do
-not finish within the limit, so they are undecided, and the rows and checks
-groups, which assume pending, are proved only under it. Both are listed as
-known failures. A bounded task checks both groups from reset to a depth of 7
-cycles.
+invariants written in the harness, with a limit of 840 seconds per task. A
+bounded task checks the rows group from reset to a depth of 12 cycles without
+any of these invariants.
 
 .. list-table::
    :header-rows: 1
@@ -1034,6 +1031,8 @@ cycles.
      - The update table's requests to the reorder buffer.
    * - A slot number is chosen freely and held for the whole trace.
      - It names the slot of the per-slot groups.
+   * - An entry number is chosen freely and held for the whole trace.
+     - It names the entry of the entry groups.
 
 The invariants are grouped, and each group is a task of its own. A group
 assumes invariants of the cycle before and the invariants of lower groups in
@@ -1042,15 +1041,33 @@ it, so the argument closes by induction on time. The groups on beat slots are
 stated for one slot that is chosen freely in the first cycle and then held,
 and each assumes only that slot's invariants of the cycle before. Because the
 slot is free, each proof holds for every slot, and the invariants over all
-sixteen slots that other groups assume are their conjunction. The tracker and
+sixteen slots that other groups assume are their conjunction. The entry
+groups are stated for one freely chosen entry in the same way. The tracker and
 pending groups follow the reorder buffer's storage entry by entry rather than
-by queue position, and "exactly one place" is written as a chain of gates
-rather than a count. The rows group assumes every slot group and tracker of
-the same cycle, and the checks group proves every assertion of the three bound
-checkers with all invariants of the same cycle assumed. A group that is not
-proved, or reaches the timeout, fails. ``make formal`` runs the tasks through
-the test runner as entries named ``formal_<task>``, as many at once as the
-job slots allow, and ``make test`` runs them with every other test.
+by queue position, and "at most one place" is written as a chain of gates
+rather than a count.
+
+Two groups of invariants are stated over state that the harness keeps beside
+the design. The holder of the chosen slot is a register that the harness moves
+along the read of the slot (row of the lookup queue, lookup register, cache
+stage, result, open run, tracker queue, burst) and clears when the slot is
+written. The holders groups prove that the places computed from the design's
+own state hold the slot exactly where the register says, one equality per
+place, so "held by exactly one place" needs no count over places. The pending
+group then follows from them in the same cycle. The harness also counts the
+unwritten beats of every entry by where they wait: not yet popped from the
+lookup queue, in the open run, in the tracker queue and in bursts. Each entry
+group checks one of these counts against the places that hold the beats, and
+the entry_total group checks that the four add up to the entry's remaining
+beat count. The rows group needs only the totals and lookup counts of the
+cycle before, because an entry with a row in the lookup queue can then not be
+complete.
+
+The checks group proves every assertion of the three bound checkers with all
+invariants of the same cycle assumed. A group that is not proved, or reaches
+the timeout, fails. ``make formal`` runs the tasks through the test runner as
+entries named ``formal_<task>``, as many at once as the job slots allow, and
+``make test`` runs them with every other test.
 
 .. list-table::
    :header-rows: 1
@@ -1081,6 +1098,12 @@ job slots allow, and ``make test`` runs them with every other test.
    * - pending_read
      - At most one read place holds the slot: the open run, the tracker queue
        or a burst.
+   * - holders_lookup, holders_read
+     - Every lookup place, and every read place, holds the slot exactly when
+       the harness's holder register names it.
+   * - holders_written
+     - The register names a place exactly while the slot is owned and
+       unwritten.
    * - pending
      - The slot is not held on both sides, some place holds it while it is
        owned and unwritten, and no place holds it otherwise.
@@ -1092,12 +1115,18 @@ job slots allow, and ``make test`` runs them with every other test.
    * - tracker_runs, tracker_bursts
      - Every run in the tracker queue and every burst lies inside its entry's
        region.
+   * - entry_lookup, entry_run, entry_queue, entry_bursts
+     - The harness's count of the entry's beats not yet popped, in the open
+       run, in the tracker queue and in bursts matches the beats that those
+       places hold.
+   * - entry_total
+     - The four counts add up to the entry's remaining beat count without
+       wrapping.
    * - rows
      - Every row of the lookup queue is a whole allocated region with an
        entry of its own.
    * - bounded
-     - The pending and rows groups from reset to a depth of 7 cycles (abc
-       bmc3).
+     - The rows group from reset to a depth of 12 cycles (abc bmc3).
    * - checks
      - Every assertion of ``mk_rob_chk``, ``mk_rob_tracker_chk`` and
        ``mk_rob_lookup_chk``.
@@ -1141,6 +1170,15 @@ a reservation, an accepted fill and a row whose every beat hit, so the
 environment is not vacuous. The cover task checks every point at step 15
 alone, with yices, which each point reaches with the environment idling where
 it needs to.
+
+The reuse task searches from reset, step by step, for a full buffer of eight
+entries that each read beats, an R beat written while an older entry still
+waits for one, and then an allocation that takes a beat slot again after it
+was freed. It is first reached at step 11, so the bounded run of 12 cycles
+(steps 0 to 11) visits states in which slots and entries are reused. The
+pending group is not in the bounded run, because from reset it gets no deeper
+than 7 cycles within the limit. It is proved unbounded through the holders
+groups.
 
 Coverage
 --------
