@@ -250,6 +250,31 @@ run that covers it. A row whose test does not exist yet says so.
        ``completion_write_error``, ``reset_completion_write``,
        ``qchannel_apb_meet``, ``pooling_float64`` and the cover points of
        ``make test``.
+   * - CR10
+     - The bounded run that stands beside the undecided groups of the
+       reorder-buffer proof stopped at 7 cycles, fewer than the harness needs
+       to fill all 8 entries and reuse a slot, so it never reached the states
+       where a beat slot could be held twice.
+     - Verification gap
+     - A cover point of a full buffer of reads followed by a reused beat slot
+       (first reached at step 11), the bounded run of the rows group raised to
+       12 cycles, and both undecided groups reformulated so that they prove
+       unbounded: a ghost holder of the chosen beat slot, and per-entry counts
+       of unwritten beats by where they wait.
+     - ``formal_reuse``, ``formal_bounded``, the ``holders_*`` and
+       ``entry_*`` tasks, ``formal_pending`` and ``formal_rows`` in
+       ``make formal``.
+   * - CR11
+     - The index streamer's gather former and scatter-add path carried the same
+       range arbitration (one log entry a cycle, the abort cut, the stop), so a
+       fix to one could miss the other.
+     - Maintenance risk
+     - Both take their range arbitration from one unit,
+       ``mk_index_streamer_range``, with its own bound checker. An equivalence
+       check of the old and new former and scatter-add path (Yosys, every
+       register and output proved) showed no change in behaviour.
+     - The ``index_streamer`` unit test, the range, error and abort tests of
+       both job kinds, and mutant rows M02, M03 and M51.
 
 Scatter-add review
 ------------------
