@@ -1256,6 +1256,38 @@ idle-power ratio comes from ``make power``, which is outside CI.
        unit enables with their 16-cycle hold, checked against the
        specification's rules, with resets in mid-traffic.
 
+Gate level
+----------
+
+The gate-level checks run outside CI on netlists of the stock flow, with the
+ASAP7 cell models of the platform and the project's own models of the RAM
+macros. ``syn/gate/gate.py`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Covers
+   * - ``make gate UNIT=name``
+     - On the routed netlist of one unit of ``make pnr``: the unit's own
+       testbench in Verilator with the netlist in place of the unit and its
+       checker left out, and the reset from X below.
+   * - ``make gate_synth``
+     - The reset from X on the whole netlist of ``make synth``, with an
+       address-space limit on each command (``GATE_MEMORY_GB``, default 14)
+       and a wall-clock limit on all of them together (``GATE_SECONDS``,
+       default 2,400).
+
+The reset from X builds a testbench from the netlist's ports and runs it in
+Icarus. Every register and RAM starts at X. All inputs are held at 0 (so
+``qreqn`` is low) while ``rst_n`` is low for 8 cycles and for 32 cycles
+after it rises. Every control output (each ``valid`` and ``ready``,
+``pready``, ``irq``, ``qacceptn``, ``qdeny`` and ``qactive``) is checked at
+the falling edge of the last reset cycle and of each of the 32 cycles after
+it, and a single X bit fails the check. A build or run that fails, runs out
+of memory or passes its time limit fails the check.
+
 Not covered yet
 ---------------
 

@@ -17,7 +17,7 @@ export TMPDIR ?= /tmp
 PNR_UNITS := mk_fp_fma mk_row_cache mk_fp_dequant mk_ctl_axi mk_job_engine
 PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
-.PHONY: synth timing pnr pnr_report gate
+.PHONY: synth timing pnr pnr_report gate gate_synth
 
 synth:
 	@mkdir -p $(abspath $(BUILD))
@@ -59,3 +59,12 @@ pnr_report:
 gate:
 	@python3 $(SYN_ROOT)/syn/gate/gate.py --work $(SYN_WORK) --build $(abspath $(BUILD))/gate \
 	  $(PNR_SELECTED)
+
+# reset from X in Icarus on the whole netlist of make synth, within a memory and a wall-clock limit
+GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+GATE_SECONDS ?= 2400
+GATE_MEMORY_GB ?= 14
+
+gate_synth:
+	@python3 $(SYN_ROOT)/syn/gate/gate.py --build $(abspath $(BUILD))/gate --netlist $(GATE_NETLIST) \
+	  --top mk_emb --seconds $(GATE_SECONDS) --memory-gb $(GATE_MEMORY_GB)

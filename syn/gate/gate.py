@@ -4,8 +4,10 @@ import argparse
 import os
 import pathlib
 import re
+import resource
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 FLOW_HOME = pathlib.Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
@@ -31,16 +33,32 @@ SEED = 1
 TIMEOUT = 3600
 
 
+# limits of the commands: a time by which all must end and an address-space limit in bytes
+LIMITS = {"deadline": None, "memory": None}
+
+
+def limit_memory():
+    if LIMITS["memory"]:
+        resource.setrlimit(resource.RLIMIT_AS, (LIMITS["memory"], LIMITS["memory"]))
+
+
 def run(command, log, cwd=ROOT):
     log.write("$ " + " ".join(str(part) for part in command) + "\n")
     log.flush()
+    start = time.time()
+    timeout = TIMEOUT if LIMITS["deadline"] is None else max(1.0, LIMITS["deadline"] - start)
     try:
         result = subprocess.run([str(part) for part in command], cwd=cwd, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True, errors="replace",
-                                timeout=TIMEOUT)
+                                timeout=timeout, preexec_fn=limit_memory)
     except subprocess.TimeoutExpired:
-        log.write(f"timed out after {TIMEOUT} s\n")
-        return False, ""
+        log.write(f"timed out after {timeout:.0f} s\n")
+        return False, f"timed out after {timeout:.0f} s"
+    finally:
+        # peak resident size of the largest child so far, in kilobytes on Linux
+        peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1e6
+        log.write(f"{time.time() - start:.0f} s, largest child so far {peak:.1f} GB\n")
+        log.flush()
     log.write(result.stdout)
     return result.returncode == 0, result.stdout
 
@@ -51,16 +69,23 @@ def macro_models():
 
 
 def ports(netlist, top):
-    text = netlist.read_text()
-    match = re.search(rf"^module {re.escape(top)}\b.*?^endmodule", text, re.M | re.S)
-    if match is None:
-        raise ValueError(f"no module {top} in {netlist}")
-    found = []
-    for direction, high, low, name in re.findall(
-            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;", match.group(0), re.M):
-        width = int(high) - int(low) + 1 if high else 1
-        found.append((direction, width, name))
-    return found
+    # read line by line, because a whole synthesized block is several hundred megabytes
+    declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;")
+    header = re.compile(rf"^module {re.escape(top)}\b")
+    found, inside = [], False
+    with open(netlist) as handle:
+        for line in handle:
+            if not inside:
+                inside = bool(header.match(line))
+                continue
+            if line.startswith("endmodule"):
+                return found
+            match = declaration.match(line)
+            if match:
+                direction, high, low, name = match.groups()
+                width = int(high) - int(low) + 1 if high else 1
+                found.append((direction, width, name))
+    raise ValueError(f"no module {top} in {netlist}")
 
 
 def reset_bench(top, port_list, path):
@@ -117,13 +142,14 @@ def reset_check(unit, top, netlist, folder, log):
     cells = sorted((PLATFORM / "verilog" / "stdcell").glob("*RVT*.v"))
     macros, _ = macro_models()
     binary = folder / "reset.vvp"
-    built, _ = run(["iverilog", "-g2012", "-o", binary, "-s", "mk_gate_reset_tb", bench, netlist,
-                    *cells, PLATFORM / "verilog" / "stdcell" / "empty.v", *macros], log)
+    built, output = run(["iverilog", "-g2012", "-o", binary, "-s", "mk_gate_reset_tb", bench, netlist,
+                         *cells, PLATFORM / "verilog" / "stdcell" / "empty.v", *macros], log)
     if not built:
-        return "FAIL", "icarus build failed"
+        return "FAIL", "icarus build failed: " + (output.strip().splitlines() or ["no output"])[-1]
     ran, output = run(["vvp", "-n", binary], log)
     lines = output.splitlines()
-    summary = next((line for line in lines if "checked" in line), "no summary")
+    summary = next((line for line in lines if "checked" in line),
+                   "no summary: " + (lines or ["no output"])[-1])
     return ("PASS" if ran and "PASS" in lines else "FAIL"), summary
 
 
@@ -194,13 +220,45 @@ def unit_check(unit, top, netlist, folder, log):
     return ("PASS" if passed else "FAIL"), summary
 
 
+def block_check(netlist, top, folder):
+    """Reset from X on a whole synthesized block, which has no unit bench."""
+    folder.mkdir(parents=True, exist_ok=True)
+    if not netlist.exists():
+        print(f"{top}: no netlist {netlist}, run make synth")
+        return 1
+    start = time.time()
+    with open(folder / "gate.log", "w") as log:
+        try:
+            status, detail = reset_check(top, top, netlist, folder, log)
+        except MemoryError:
+            status, detail = "FAIL", "out of memory reading the netlist"
+    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1e6
+    print(f"{top}: reset from X: {status} ({detail}), {time.time() - start:.0f} s, "
+          f"largest process {peak:.1f} GB", flush=True)
+    print(f"{top}: log in {folder / 'gate.log'}")
+    return 0 if status == "PASS" else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", type=pathlib.Path, required=True, help="the flow's WORK_HOME")
+    parser.add_argument("--work", type=pathlib.Path, help="the flow's WORK_HOME")
     parser.add_argument("--build", type=pathlib.Path, required=True)
     parser.add_argument("--only", choices=("reset", "bench"))
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--netlist", type=pathlib.Path, help="a whole synthesized block instead of units")
+    parser.add_argument("--top", default="mk_emb")
+    parser.add_argument("--seconds", type=float, help="wall-clock limit of all commands together")
+    parser.add_argument("--memory-gb", type=float, help="address-space limit of each command")
+    parser.add_argument("units", nargs="*")
     arguments = parser.parse_args()
+    if arguments.seconds:
+        LIMITS["deadline"] = time.time() + arguments.seconds
+    if arguments.memory_gb:
+        LIMITS["memory"] = int(arguments.memory_gb * 2**30)
+
+    if arguments.netlist:
+        return block_check(arguments.netlist, arguments.top, arguments.build / arguments.top)
+    if not arguments.units or arguments.work is None:
+        parser.error("units and --work are needed without --netlist")
 
     failed = False
     for unit in arguments.units:
