@@ -82,8 +82,9 @@ the pass limit of a throughput test (0 only reports), and ``+watchdog=N``
 sets the number of cycles without an AXI transfer, while a job is pending,
 after which a test fails as a hang (default 20,000). In a build with
 ``--trace``, ``+vcd=FILE`` writes a waveform of the idle stretch of ``idle``
-and of 2,000 busy cycles of a throughput test, for activity-based power, and
-``+half_period=N`` sets the waveform time of half a clock cycle (default 1).
+and of 2,000 busy cycles of a gather or scatter-add throughput test, for
+activity-based power, and ``+half_period=N`` sets the waveform time of half a
+clock cycle (default 1).
 
 Checks
 ------
@@ -1223,19 +1224,24 @@ idle-power ratio comes from ``make power``, which is outside CI.
    * - ``make power``
      - Needs the netlist of ``make synth``. A harness built with
        ``--trace-saif`` records the toggle counts of every signal over the
-       idle stretch of ``idle`` and over 2,000 steady cycles of
-       ``perf_fp16_d128`` (``+half_period=1250`` puts the SAIF in picoseconds
-       at 400 MHz). The netlist is cut into parts of at most 400,000 cells
+       idle stretch of ``idle``, over 2,000 steady cycles of
+       ``perf_fp16_d128`` and over 2,000 cycles of ``perf_scatter_fp16_d128``
+       that start once both ports have written 1,000 beats
+       (``+half_period=1250`` puts the SAIF in picoseconds at 400 MHz). The
+       netlist is cut into parts of at most 400,000 cells
        along its hierarchy, and OpenSTA runs ``report_power`` at the slow
        corner on one part at a time, once for each instance of the part and
        each case. Every net of a part whose name is a bit of the waveform
        (register outputs, inputs, gated clocks) has its driver annotated with
        that bit's toggles per cycle, and OpenSTA propagates the rest. It
        prints, for every part and case, the dynamic power, the share of pins
-       annotated and the number of waveform bits matched, then both totals and
-       their ratio against the target of at most 5%. It fails if a part's run
-       or report section is missing or unparsed, if a waveform has no signals
-       under a part, or if the ratio misses the target.
+       annotated and the number of waveform bits matched, then the three
+       totals, the ratio of idle to gather throughput against the target of
+       at most 5% and the ratio of idle to scatter-add throughput, which has
+       no target. It fails if a part's run or report section is missing or
+       unparsed, if a waveform has no signals under a part, if either busy
+       case has no dynamic power, or if the gather ratio misses the
+       target.
    * - ``lanes_fp32_d64`` (``dv/tb/tests_power.cpp``)
      - FP32 rows of dimension 64, 24 bags of 40 rows, on both ports with
        ``+lane_probe``. The lanes probe bound in each port counts the clock

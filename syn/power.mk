@@ -24,9 +24,11 @@ $(POWER_TB): $(TB_DEPENDS) syn/power_trace.vlt syn/power_trace/verilated_vcd_c.h
 	  -Mdir $(POWER_BUILD)/tb/obj -o $(abspath $(POWER_TB)) $(TB_SOURCES)
 	$(MAKE) --no-print-directory -j $(JOBS) -C $(POWER_BUILD)/tb/obj -f Vmk_emb.mk $(TB_OPTIMIZE)
 
-# idle stretch of the idle test, steady stretch of the throughput test
+# idle stretch of the idle test, steady stretches of the gather and scatter-add throughput tests
 power_activity: $(POWER_TB)
 	$(POWER_TB) +test=idle +seed=1 +verilator+rand+reset+2 +half_period=1250 +idle_cycles=$(POWER_CYCLES) \
 	  +vcd=$(abspath $(POWER_BUILD))/idle.saif
 	$(POWER_TB) +test=perf_fp16_d128 +seed=1 +verilator+rand+reset+2 +half_period=1250 \
 	  +trace_cycles=$(POWER_CYCLES) +vcd=$(abspath $(POWER_BUILD))/perf_fp16_d128.saif
+	$(POWER_TB) +test=perf_scatter_fp16_d128 +seed=1 +verilator+rand+reset+2 +half_period=1250 \
+	  +trace_cycles=$(POWER_CYCLES) +vcd=$(abspath $(POWER_BUILD))/perf_scatter_fp16_d128.saif

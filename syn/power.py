@@ -10,7 +10,8 @@ import time
 
 TARGET = 0.05
 CASES = (("idle", "idle stretch of the idle test"),
-         ("perf_fp16_d128", "steady stretch of perf_fp16_d128"))
+         ("perf_fp16_d128", "steady stretch of perf_fp16_d128"),
+         ("perf_scatter_fp16_d128", "steady stretch of perf_scatter_fp16_d128"))
 
 NUMBER = r"([-+0-9.eE]+)"
 IDENTIFIER = r"(\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)"
@@ -150,14 +151,14 @@ def read_saif(path):
     return signals
 
 
-def write_activity(signals, top, path, cycles, out):
+def write_activity(signals, top, path, cycles, window, out):
     prefix = f"{top}.{path}." if path else f"{top}."
     count = 0
     with open(out, "w") as handle:
         for key, (toggles, low, high) in signals.items():
             if not key.startswith(prefix):
                 continue
-            duty = high / (low + high) if low + high else 0.0
+            duty = min(1.0, high / window)
             handle.write(f"{key[len(prefix):]} {toggles / cycles:.6g} {duty:.4f}\n")
             count += 1
     return count
@@ -239,7 +240,9 @@ def main():
         clock = signals.get(f"{args.top}.clk")
         if not clock or clock[0] < 2:
             fail(f"no clock toggles in {saif}")
-        activity[name] = (signals, clock[0] / 2)
+        # The SAIF counts low time from time zero but high time only while tracing, so the window
+        # is taken as twice the clock's high time.
+        activity[name] = (signals, clock[0] / 2, 2 * clock[2])
 
     # hierarchy parts
     modules = read_netlist(args.netlist)
@@ -260,10 +263,10 @@ def main():
         runs = []
         for path in paths:
             for case, _ in CASES:
-                signals, cycles = activity[case]
+                signals, cycles, window = activity[case]
                 label = f"{path or args.top}:{case}"
                 out = parts_dir / f"part{index}.{len(runs)}.activity"
-                if write_activity(signals, args.top, path, cycles, out) == 0:
+                if write_activity(signals, args.top, path, cycles, window, out) == 0:
                     fail(f"no waveform signals under {path or args.top}")
                 runs.append((label, out))
         log = parts_dir / f"part{index}.sta.log"
@@ -305,6 +308,12 @@ def main():
     verdict = "met" if ratio <= TARGET else "missed"
     print(f"idle over throughput dynamic power: {100 * ratio:.2f}% (target at most "
           f"{100 * TARGET:.0f}%, {verdict})")
+
+    # scatter-add has no power target of its own
+    scatter = sum(totals["perf_scatter_fp16_d128"][:2])
+    if scatter <= 0:
+        fail("the scatter-add throughput case has no dynamic power")
+    print(f"idle over scatter-add throughput dynamic power: {100 * idle / scatter:.2f}% (reported)")
     sys.exit(0 if ratio <= TARGET else 1)
 
 

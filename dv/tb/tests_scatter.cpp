@@ -812,6 +812,22 @@ void scatter_throughput(Env& env, const char* name, bool shared, double target) 
   const uint32_t bags = static_cast<uint32_t>(env.h.options.number("bags", 100));
   env.clear_counters();
   submit_scatter(env, table, split_bags(unique_rows(env, table.rows(), bags * 40ull), 40));
+
+  // a waveform for power takes a steady window once both ports read and write rows
+  if (env.h.options.has("vcd")) {
+    env.h.run_until([&] { return env.h.activity[0].write_beats > 1000 && env.h.activity[1].write_beats > 1000; },
+                    100000, "steady row writes");
+    const uint64_t window_cycles = env.h.options.number("trace_cycles", 2000);
+    const uint64_t window_start[2] = {env.h.activity[0].data_cycles, env.h.activity[1].data_cycles};
+    env.h.trace_start();
+    env.h.run(window_cycles);
+    env.h.trace_stop();
+    printf("%s: steady window of %llu cycles, port 0 %.1f%% port 1 %.1f%%\n", name,
+           (unsigned long long)window_cycles,
+           100.0 * double(env.h.activity[0].data_cycles - window_start[0]) / double(window_cycles),
+           100.0 * double(env.h.activity[1].data_cycles - window_start[1]) / double(window_cycles));
+  }
+
   finish(env, name);
   report_activity(env, name);
   const double port0 = env.h.activity[0].fraction();
