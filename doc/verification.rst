@@ -875,6 +875,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_clock_gating_off``
      - Scatter-add and gather jobs with ``CLOCK_GATING`` 0, then 1.
      -
+   * - ``scatter_clock_gating_idle``
+     - No port clock edge while idle after a scatter-add job (see Power).
+     -
    * - ``scatter_random`` (``_long``, ``_shared``, ``_21``)
      - Random scatter-add and gather jobs on five shared tables with random
        formats, dimensions up to 1,024, pitches, bases, rules and
@@ -1195,6 +1198,24 @@ idle-power ratio comes from ``make power``, which is outside CI.
        reaches a unit whose clock enable is low, and a unit whose enable is
        low drives no valid, event, log entry or counter pulse. Covers each
        unit clock stopping.
+   * - ``mk_port_chk``
+     - In every top-level test, on the port clock: while the port's busy
+       output is low, no gradient buffer tile is enabled for a read or a
+       write, the reduction datapath offers no closed row or row word, and
+       the row writer holds no row, no second burst, no announced word, no
+       burst awaiting data and no write awaiting its response, and drives no
+       ``awvalid`` or ``wvalid``. The power controller stops the port clock
+       16 cycles after busy falls, so this shows that nothing of scatter-add
+       needs the clock then.
+   * - ``scatter_clock_gating_idle`` (``dv/tb/tests_scatter.cpp``)
+     - With ``+port_clock_probe``, a probe bound in each port counts the
+       edges of the port clock, the edges with a gradient buffer tile
+       enabled and the edges with the row writer busy. Two rounds each run a
+       weighted-sum scatter-add job of 20 bags of 10 to 20 rows of an FP16
+       dimension 128 table, which must show all three on both ports, then
+       wait 24 cycles (the 16-cycle hold and 8 of margin) and 2,000 idle
+       cycles, in which neither port clock may have an edge. ``POWER_STATUS``
+       must then read both port enables as 0.
    * - ``lanes`` (``dv/unit/lanes``)
      - Unpack feeding the reduction datapath, one row at a time, counting the
        clock edges of every lane group on the float, dequantize and FMA

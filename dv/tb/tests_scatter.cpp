@@ -10,6 +10,22 @@
 #include "test_steps.h"
 #include "tests.h"
 
+// port clock events reported by the port clock probe of each port (+port_clock_probe)
+namespace {
+
+constexpr int kProbePorts = 2;
+
+enum PortClockEvent { kPortEdge, kPortGradientEnable, kPortWriterBusy, kPortClockEvents };
+
+uint64_t port_clock_events[kProbePorts][kPortClockEvents];
+
+}  // namespace
+
+extern "C" void mk_probe_port_clock(int port, int port_event) {
+  if (port >= 0 && port < kProbePorts && port_event >= 0 && port_event < kPortClockEvents)
+    port_clock_events[port][port_event]++;
+}
+
 namespace tb {
 
 namespace {
@@ -740,6 +756,54 @@ void test_scatter_clock_gating_off(Env& env) {
   finish(env, "scatter_clock_gating_off");
 }
 
+// After a scatter-add job on both ports and the hold of the unit enables, an idle stretch must have
+// no edge of either port clock, so the gradient buffer and the row writer draw no clock. A second
+// job must start both clocks again.
+void test_scatter_clock_gating_idle(Env& env) {
+  if (!env.h.options.has("port_clock_probe")) fail("scatter_clock_gating_idle needs +port_clock_probe");
+  constexpr uint64_t kHoldCycles = 16 + 8;
+  constexpr uint32_t kPortEnables = 3u << 10;
+  start(env);
+  const Table table = env.create_table(446, 400, 128, mk::kFp16);
+  const uint64_t idle_cycles = env.h.options.number("idle_cycles", 2000);
+
+  for (int round = 0; round < 2; round++) {
+    uint64_t before[kProbePorts][kPortClockEvents];
+    std::copy(&port_clock_events[0][0], &port_clock_events[0][0] + kProbePorts * kPortClockEvents, &before[0][0]);
+    submit_scatter(env, table, env.random_bags(20, 10, 20, table.rows()), mk::kWeightedSum);
+    finish(env, "scatter_clock_gating_idle");
+    for (int port = 0; port < kProbePorts; port++) {
+      const uint64_t edges = port_clock_events[port][kPortEdge] - before[port][kPortEdge];
+      const uint64_t gradient = port_clock_events[port][kPortGradientEnable] - before[port][kPortGradientEnable];
+      const uint64_t writer = port_clock_events[port][kPortWriterBusy] - before[port][kPortWriterBusy];
+      printf("scatter_clock_gating_idle: job %d port %d: %llu clock edges, %llu with a gradient buffer enable, "
+             "%llu with the row writer busy\n",
+             round, port, (unsigned long long)edges, (unsigned long long)gradient, (unsigned long long)writer);
+      if (edges == 0 || gradient == 0 || writer == 0)
+        fail(format("scatter_clock_gating_idle: job %d port %d: no clock, gradient buffer access or row write seen",
+                    round, port));
+    }
+
+    env.h.run(kHoldCycles);
+    std::copy(&port_clock_events[0][0], &port_clock_events[0][0] + kProbePorts * kPortClockEvents, &before[0][0]);
+    env.h.run(idle_cycles);
+    for (int port = 0; port < kProbePorts; port++) {
+      const uint64_t edges = port_clock_events[port][kPortEdge] - before[port][kPortEdge];
+      printf("scatter_clock_gating_idle: idle after job %d port %d: %llu clock edges in %llu cycles\n", round, port,
+             (unsigned long long)edges, (unsigned long long)idle_cycles);
+      if (edges != 0)
+        fail(format("scatter_clock_gating_idle: port %d clock ran %llu edges while idle after job %d", port,
+                    (unsigned long long)edges, round));
+    }
+    const ApbResult status = env.h.apb_read(reg::kPowerStatus);
+    if (status.error || (status.data & kPortEnables) != 0)
+      fail(format("scatter_clock_gating_idle: POWER_STATUS 0x%08x after the idle stretch, port enables set",
+                  status.data));
+  }
+  expect_both_ports(env);
+  expect_written(env, "scatter_clock_gating_idle");
+}
+
 // random jobs of both kinds on a few shared tables
 void test_scatter_random(Env& env) {
   start(env, true);
@@ -921,6 +985,7 @@ const TestRegistration registrations[] = {
     {"scatter_qchannel", test_scatter_qchannel},
     {"scatter_reset", test_scatter_reset},
     {"scatter_clock_gating_off", test_scatter_clock_gating_off},
+    {"scatter_clock_gating_idle", test_scatter_clock_gating_idle},
     {"scatter_random", test_scatter_random},
     {"perf_scatter_fp16_d128", test_perf_scatter_fp16_d128},
     {"perf_scatter_fp16_d128_separate", test_perf_scatter_fp16_d128_separate},

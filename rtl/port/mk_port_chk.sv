@@ -9,7 +9,20 @@ module mk_port_chk
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] rob_counts,
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] reduce_counts,
     input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] writer_counts,
-    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port_counts
+    input logic [3:0][JOB_SLOTS-1:0][COUNT_WIDTH-1:0] port_counts,
+
+    // idle port
+    input logic                   busy,
+    input logic [LANE_GROUPS-1:0] gradient_read_enable,
+    input logic [LANE_GROUPS-1:0] gradient_write_enable,
+    input logic                   row_drain_valid,
+    input logic                   writer_header_valid,
+    input logic                   writer_second_pending,
+    input logic                   writer_words_announced,
+    input logic                   writer_addressed,
+    input logic                   writer_outstanding,
+    input logic                   writer_awvalid,
+    input logic                   writer_wvalid
 );
 
   localparam int unsigned SUM_WIDTH = COUNT_WIDTH + 2;
@@ -38,6 +51,18 @@ module mk_port_chk
 
   event_count_sum :
   assert property (@(posedge clk) disable iff (!rst_n) !mismatch);
+
+  // The power controller stops the port clock once busy has been low for its hold, so nothing in
+  // the gradient buffer or the row writer may still need an edge then.
+  gradient_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> gradient_read_enable == '0 && gradient_write_enable == '0);
+
+  row_writer_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> !row_drain_valid && !writer_header_valid && !writer_second_pending
+      && !writer_words_announced && !writer_addressed && !writer_outstanding && !writer_awvalid
+      && !writer_wvalid);
 
 endmodule
 
@@ -72,5 +97,16 @@ bind mk_port mk_port_chk #(
     }),
     .port_counts({
       events.rows_flagged, events.bags_written, events.bags_discarded, events.bags_sent
-    })
+    }),
+    .busy(busy),
+    .gradient_read_enable(u_reduce.gradient_read_enable),
+    .gradient_write_enable(u_reduce.gradient_write_enable),
+    .row_drain_valid(row_drain.row_valid || row_drain.word_valid),
+    .writer_header_valid(u_row_writer.header_valid),
+    .writer_second_pending(u_row_writer.second_pending),
+    .writer_words_announced(u_row_writer.words_announced != '0),
+    .writer_addressed(u_row_writer.addressed != '0),
+    .writer_outstanding(u_row_writer.outstanding),
+    .writer_awvalid(axi_write.awvalid),
+    .writer_wvalid(axi_write.wvalid)
 );

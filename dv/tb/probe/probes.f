@@ -5,3 +5,4 @@ dv/tb/probe/mk_row_addr_probe.sv
 dv/tb/probe/mk_rob_probe.sv
 dv/tb/probe/mk_reduce_probe.sv
 dv/tb/probe/mk_lanes_probe.sv
+dv/tb/probe/mk_port_clock_probe.sv
