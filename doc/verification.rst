@@ -82,8 +82,9 @@ the pass limit of a throughput test (0 only reports), and ``+watchdog=N``
 sets the number of cycles without an AXI transfer, while a job is pending,
 after which a test fails as a hang (default 20,000). In a build with
 ``--trace``, ``+vcd=FILE`` writes a waveform of the idle stretch of ``idle``
-and of 2,000 busy cycles of a throughput test, for activity-based power, and
-``+half_period=N`` sets the waveform time of half a clock cycle (default 1).
+and of 2,000 busy cycles of a gather or scatter-add throughput test, for
+activity-based power, and ``+half_period=N`` sets the waveform time of half a
+clock cycle (default 1).
 
 Checks
 ------
@@ -944,6 +945,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_clock_gating_off``
      - Scatter-add and gather jobs with ``CLOCK_GATING`` 0, then 1.
      -
+   * - ``scatter_clock_gating_idle``
+     - No port clock edge while idle after a scatter-add job (see Power).
+     -
    * - ``scatter_random`` (``_long``, ``_shared``, ``_21``)
      - Random scatter-add and gather jobs on five shared tables with random
        formats, dimensions up to 1,024, pitches, bases, rules and
@@ -1755,6 +1759,24 @@ idle-power ratio comes from ``make power``, which is outside CI.
        reaches a unit whose clock enable is low, and a unit whose enable is
        low drives no valid, event, log entry or counter pulse. Covers each
        unit clock stopping.
+   * - ``mk_port_chk``
+     - In every top-level test, on the port clock: while the port's busy
+       output is low, no gradient buffer tile is enabled for a read or a
+       write, the reduction datapath offers no closed row or row word, and
+       the row writer holds no row, no second burst, no announced word, no
+       burst awaiting data and no write awaiting its response, and drives no
+       ``awvalid`` or ``wvalid``. The power controller stops the port clock
+       16 cycles after busy falls, so this shows that nothing of scatter-add
+       needs the clock then.
+   * - ``scatter_clock_gating_idle`` (``dv/tb/tests_scatter.cpp``)
+     - With ``+port_clock_probe``, a probe bound in each port counts the
+       edges of the port clock, the edges with a gradient buffer tile
+       enabled and the edges with the row writer busy. Two rounds each run a
+       weighted-sum scatter-add job of 20 bags of 10 to 20 rows of an FP16
+       dimension 128 table, which must show all three on both ports, then
+       wait 24 cycles (the 16-cycle hold and 8 of margin) and 2,000 idle
+       cycles, in which neither port clock may have an edge. ``POWER_STATUS``
+       must then read both port enables as 0.
    * - ``lanes`` (``dv/unit/lanes``)
      - Unpack feeding the reduction datapath, one row at a time, counting the
        clock edges of every lane group on the float, dequantize and FMA
@@ -1784,19 +1806,24 @@ idle-power ratio comes from ``make power``, which is outside CI.
    * - ``make power``
      - Needs the netlist of ``make synth``. A harness built with
        ``--trace-saif`` records the toggle counts of every signal over the
-       idle stretch of ``idle`` and over 2,000 steady cycles of
-       ``perf_fp16_d128`` (``+half_period=1250`` puts the SAIF in picoseconds
-       at 400 MHz). The netlist is cut into parts of at most 400,000 cells
+       idle stretch of ``idle``, over 2,000 steady cycles of
+       ``perf_fp16_d128`` and over 2,000 cycles of ``perf_scatter_fp16_d128``
+       that start once both ports have written 1,000 beats
+       (``+half_period=1250`` puts the SAIF in picoseconds at 400 MHz). The
+       netlist is cut into parts of at most 400,000 cells
        along its hierarchy, and OpenSTA runs ``report_power`` at the slow
        corner on one part at a time, once for each instance of the part and
        each case. Every net of a part whose name is a bit of the waveform
        (register outputs, inputs, gated clocks) has its driver annotated with
        that bit's toggles per cycle, and OpenSTA propagates the rest. It
        prints, for every part and case, the dynamic power, the share of pins
-       annotated and the number of waveform bits matched, then both totals and
-       their ratio against the target of at most 5%. It fails if a part's run
-       or report section is missing or unparsed, if a waveform has no signals
-       under a part, or if the ratio misses the target.
+       annotated and the number of waveform bits matched, then the three
+       totals, the ratio of idle to gather throughput against the target of
+       at most 5% and the ratio of idle to scatter-add throughput, which has
+       no target. It fails if a part's run or report section is missing or
+       unparsed, if a waveform has no signals under a part, if either busy
+       case has no dynamic power, or if the gather ratio misses the
+       target.
    * - ``lanes_fp32_d64`` (``dv/tb/tests_power.cpp``)
      - FP32 rows of dimension 64, 24 bags of 40 rows, on both ports with
        ``+lane_probe``. The lanes probe bound in each port counts the clock
@@ -1816,6 +1843,38 @@ idle-power ratio comes from ``make power``, which is outside CI.
      - Q-Channel accept and deny after ``qreqn`` falls, ``qactive``, and the
        unit enables with their 16-cycle hold, checked against the
        specification's rules, with resets in mid-traffic.
+
+Gate level
+----------
+
+The gate-level checks run outside CI on netlists of the stock flow, with the
+ASAP7 cell models of the platform and the project's own models of the RAM
+macros. ``syn/gate/gate.py`` runs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Covers
+   * - ``make gate UNIT=name``
+     - On the routed netlist of one unit of ``make pnr``: the unit's own
+       testbench in Verilator with the netlist in place of the unit and its
+       checker left out, and the reset from X below.
+   * - ``make gate_synth``
+     - The reset from X on the whole netlist of ``make synth``, with an
+       address-space limit on each command (``GATE_MEMORY_GB``, default 14)
+       and a wall-clock limit on all of them together (``GATE_SECONDS``,
+       default 2,400).
+
+The reset from X builds a testbench from the netlist's ports and runs it in
+Icarus. Every register and RAM starts at X. All inputs are held at 0 (so
+``qreqn`` is low) while ``rst_n`` is low for 8 cycles and for 32 cycles
+after it rises. Every control output (each ``valid`` and ``ready``,
+``pready``, ``irq``, ``qacceptn``, ``qdeny`` and ``qactive``) is checked at
+the falling edge of the last reset cycle and of each of the 32 cycles after
+it, and a single X bit fails the check. A build or run that fails, runs out
+of memory or passes its time limit fails the check.
 
 Not covered yet
 ---------------
