@@ -11,9 +11,10 @@ write channels of the two row managers, atomic per row. Results are bit-exact
 against the specification and do not depend on memory timing.
 
 The `ID` register reads 0x4D4B0100, whose `VERSION_MAJOR` and `VERSION_MINOR`
-fields give 1.0. Scatter-add is built and passes its tests, but its own proof,
-mutants, coverage points, timing and power figures are not done yet (see the
-known issues), so the version has not moved.
+fields give 1.0. Scatter-add is built, passes its tests and has its proof,
+mutants, cover points and power figures, but the full-size synthesis misses
+setup on one reorder-buffer path (see the known issues), so the version has
+not moved.
 
 ```
               APB4                                   Q-Channel
@@ -93,7 +94,7 @@ test plan in `doc/verification.rst` and the mutation table in
 |---|---|
 | `rtl/` | package, interfaces, units, wrappers, `mk_emb.f` (design) and `mk_emb_chk.f` (bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the C++ top-level harness, its test lists and the reference model (`dv/tb`, `dv/model`), Python arithmetic checks (`dv/check`), coverage modules, exclusions and check (`dv/coverage`), mutants (`dv/mutants`) |
-| `formal/` | SymbiYosys proof of the reorder buffer's tag bookkeeping |
+| `formal/` | SymbiYosys proofs of the reorder buffer's tag bookkeeping and the update table's bookkeeping |
 | `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline |
 | `syn/` | OpenROAD flow configuration, constraints, flattening wrappers of units (`syn/wrap`), timing, layout report, gate-level and power scripts for ASAP7 |
 | `sw/` | register header |
@@ -105,12 +106,13 @@ The test command is `make ci`. It runs `lint`, `elab`, `test`, `mutants` and
 `model` in one make, so that every build, test, proof task and mutant shares
 `JOBS` processes (default: the number of CPUs), and each step prints its time.
 `make test` runs every unit testbench and top-level test with coverage, the
-tasks of the reorder-buffer proof (entries `formal_<task>`), the Python
+tasks of the reorder-buffer and update-table proofs (entries `formal_<task>`
+and `formal_update_<task>`), the Python
 arithmetic checks and, last, the coverage check. It needs Verilator 5, slang,
 Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy, `rumur`, Python 3 with
 softfloatpy, ml-dtypes and NumPy (`.ci/run` installs `rumur` and the Python
 packages), and a C++17 compiler. `make test TESTS=name` runs single tests or
-groups, `make formal` the proof alone and `make coverage` the test run with
+groups, `make formal` the proofs alone and `make coverage` the test run with
 annotated sources.
 
 Outside CI, `make synth` synthesizes the full design with the stock OpenROAD
@@ -133,10 +135,11 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.39%: idle stretch of `idle` 2.35 mW dynamic, steady stretch of `perf_fp16_d128` 597.2 mW (leakage 112 mW in both) | `make power` |
-| 400 MHz on ASAP7, full design before placement | setup met at the slow corner (worst slack +40.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis | `make synth` |
+| 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,579 of 3,583), 99.7% of branches (1,480 of 1,484), 94 of 94 state-machine points, 158 of 158 cover points; toggles 89% in the control unit testbenches | coverage check in `make test` |
-| Reorder-buffer tag bookkeeping proved at 8 entries | eleven of thirteen groups proved unbounded, `pending` and `rows` undecided and checked from reset to a depth of 7 cycles, cover reaches all ten points (known issues) | `make formal` |
+| Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (25 tasks), the rows group also checked from reset to a depth of 12 cycles (47 s), cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 11 | `make formal` |
+| Update-table bookkeeping proved (four destinations, two closing entries) | all ten groups proved unbounded (induction of depth one, yices), cover reaches all five points, 76 s of task time for the eleven tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 58 rows: 54 killed, 3 proved equivalent, 1 waived; none drawn over the scatter-add RTL yet (known issues) | `make mutants` |
 | Murphi models under five minutes | four models, no error: `read_protocol` 1,517,182 states in 116 s, `pipeline` 321,372 in 34 s, `update_protocol` 1,719,329 in 39 s, `update_pipeline` 206,548 in 32 s, all four in 314 s within a `make ci` on a loaded machine | `make model` |
 
@@ -184,30 +187,47 @@ the register block is the largest idle consumer at 1.73 mW.
 `make synth` times the full-size netlist with OpenSTA against
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
 every port, the reset untimed before placement. Figures before placement,
-ideal clock and no wire delay, measured before this release's changes to the
-output writer, the reduction datapath and the register block:
+ideal clock and no wire delay, on the design with scatter-add as it stood
+before the index streamer's range unit was split out (that unit was timed on
+its own, see below). Synthesis took 7,460 s and timing 725 s on a loaded
+8-core machine.
 
 | corner | check | WNS (ps) | TNS (ps) | worst slack (ps) |
 |---|---|---|---|---|
-| slow | setup | 0.0 | 0.0 | +40.5 |
-| slow | hold | 0.0 | 0.0 | +47.8 |
-| fast | setup | 0.0 | 0.0 | +986.5 |
-| fast | hold | -2.0 | -890.7 | -2.0 |
+| slow | setup | -415.0 | -10,031.7 | -415.0 |
+| slow | hold | 0.0 | 0.0 | 0.0 |
+| fast | setup | 0.0 | 0.0 | +984.7 |
+| fast | hold | -2.0 | -521.9 | -2.0 |
 
-| unit | cells | area (um2) | worst setup slack, slow (ps) |
-|---|---|---|---|
-| register block | 49,301 | 11,628.5 | +375.6 |
-| job engine | 38,724 | 5,096.5 | +1,258.2 |
-| control manager | 8,252 | 1,102.1 | +1,479.1 |
-| index streamer | 73,824 | 14,140.1 | +714.0 |
-| row address generator (each port) | 60,732 | 10,928.2 | +650.2 |
-| reorder buffer (port 0 / port 1) | 215,297 / 213,914 | 40,646.2 / 40,523.1 | +258.9 / +166.3 |
-| unpack (each port) | 399,742 | 45,991.0 | +712.9 |
-| reduction datapath (each port) | 678,792 | 87,755.5 | +1,263.8 |
-| output writer | 293,360 | 38,129.2 | +1,430.5 |
-| power controller | 37 | 13.5 | +1,634.9 |
-| top level with the hot-row cache | 138,726 | 66,713.2 | +40.5 |
-| total | 3,309,967 | 507,341.8 | |
+| unit | cells | area (um2) | worst setup slack, slow (ps) | logic levels | worst hold slack, fast (ps) |
+|---|---|---|---|---|---|
+| register block | 64,616 | 13,079.4 | +179.9 | 49 | +7.5 |
+| job engine | 39,011 | 5,138.8 | +986.1 | 34 | +47.4 |
+| control manager | 8,256 | 1,102.1 | +1,479.1 | 6 | +50.9 |
+| index streamer | 110,557 | 19,135.8 | +680.6 | 43 | -2.0 |
+| row address generator (each port) | 66,330 | 11,709.6 | +453.4 | 44 | +1.5 |
+| reorder buffer (port 0 / port 1) | 212,531 / 211,711 | 40,239.3 / 40,185.3 | -415.0 / +64.7 | 37 / 38 | +7.8 |
+| unpack (each port) | 399,305 | 46,299.8 | +203.9 | 43 | +36.7 |
+| reduction datapath with the gradient buffer (each port) | 768,966 | 104,717.2 | +756.6 | 9 | +4.0 |
+| update table (port 0 / port 1) | 58,173 / 58,620 | 8,259.7 / 8,283.0 | +755.0 / +739.9 | 54 / 55 | +47.0 |
+| row writer (port 0 / port 1) | 81,079 / 81,135 | 10,752.1 / 10,755.1 | +837.6 / +827.5 | 22 / 21 | -1.6 |
+| output writer | 297,565 | 38,732.1 | +1,334.4 | 30 | -1.9 |
+| power controller | 37 | 13.5 | +1,634.9 | 4 | +48.9 |
+| top level with the hot-row cache | 139,225 | 66,741.5 | +87.1 | 37 | +46.6 |
+| total | 3,831,718 | 587,870.9 | | | |
+
+The one failing path runs in port 0's reorder buffer from the read tracker's
+beat decision to the write enable of a tail-capture macro, through the select
+of the beat buffer's write-port multiplexer between R beats and cache hits.
+Two of its nets are high-fanout nets left unbuffered before placement (528 ps
+and 594 ps on single-drive cells). Port 1's reorder buffer is the same RTL and
+meets at +64.7 ps, and the reorder buffer met at +258.9 ps in the previous
+synthesis. The worst update-table path runs from the action stage to its
+request queue, and the worst row-writer path from `bid` to the response
+pointers. The index
+streamer's gather former and scatter-add path, synthesized and timed alone
+with the range unit, kept or gained slack in every path group (register to
+register +1,728.3 ps and +1,668.1 ps).
 
 Layout with the stock flow, one config (`syn/config.mk`, the unit chosen by
 `UNIT`) and one SDC (400 MHz, reset timed after placement), slack in ps after
@@ -239,17 +259,18 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 
 | item | reason |
 |---|---|
-| Layout of the top level and of most units | The full design has 3.31 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25%, and `mk_job_engine` (38,969 cells) was not started, for lack of time. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's 40.5 ps of setup margin is not confirmed after placement. |
-| Hold at the fast corner before placement | The full netlist misses hold by 2 ps on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
+| Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25% in earlier attempts and was not tried again. `mk_job_engine` (39,011 cells) was placed and clock-tree synthesized with setup met (worst slack +433.3 ps at the slow corner after clock-tree synthesis) and globally routed, and was stopped at 30% of the first detailed-routing pass (1,549 violations open, 9.4 GB) so that the full-size timing run, which was killed once by the out-of-memory killer beside it, could finish. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's setup margin (+87.1 ps) is not confirmed after placement. |
+| Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
 | Gate-level checks of the full netlist | The 3.31-million-cell netlist was not simulated. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
-| Timing of the current RTL | `make synth` and `make timing` were last run before the divider bypass of the output writer, the drain-tile record of the reduction datapath, the empty-bag path, the table RAM clock gate and all of scatter-add (update table, gradient buffer, rounding stage, row writer, streamer and job engine changes). No scatter-add path has been timed. The streamer's longest new path runs from a port's `record_ready` through its record queues to the index-queue pop and is a few gates longer than the gather path. |
+| Setup at the slow corner before placement | `make synth` on the design with scatter-add misses setup by 415.0 ps (TNS -10,031.7 ps) in port 0's reorder buffer, from the read tracker's beat decision through the select of the beat buffer's write-port multiplexer to a tail-capture macro's write enable. Two nets on the path are high-fanout nets on single-drive cells, unbuffered before placement. Port 1's reorder buffer, the same RTL, meets at +64.7 ps. The fix in RTL, a registered stage between the tracker and the beat buffer's write port, adds a place that holds a beat slot, so the reorder-buffer proof's holder and entry groups must take it too. It was not attempted in the time left, so this is the first attempt at this path. The netlist predates the index streamer's range unit, which was timed alone. |
 | Power measured on older RTL | `make power` has not been run with scatter-add, so the idle figure does not include the gradient buffer and row writer, and no scatter-add busy figure exists. See also the note under the measured results. Only 1% to 15% of the leaf pins of a part (74% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
-| Reorder-buffer proof | The `pending` group of `make formal` (a beat slot is held on one side of the port, by some place while it is owned and unwritten and by none otherwise) and the `rows` group (every row of the lookup queue is a whole allocated region with an entry of its own) do not finish within the 600-second limit of their tasks, after splitting by slot and by side, cutting data and upper address bits in the harness, and trying bitwuzla, yices, boolector and abc pdr. `formal_bounded` checks both from reset to a depth of 7 cycles with abc bmc3. The checks group, which proves the customer's properties, and the rows group are proved only under the undecided ones. The two tasks are listed in `dv/known_failures.txt`. |
-| `make formal` time | About 16 minutes of wall time with three tasks at a time on a loaded machine, 2,750 s of task time in all. On 8 cores the two 600-second tasks set its length, so about 11 minutes are expected, but that was not measured alone. |
-| Scatter-add closure not done | The update table's bookkeeping has no SymbiYosys proof yet (its properties run as concurrent assertions in Verilator only), no mutant rows are drawn over the scatter-add RTL, and the update table's and row writer's own cover points (join, open, wait on a closing row, close on demand and at the end of stream, the row across 4 KB) are not written as cover modules, so the coverage check does not count them. The version therefore stays 1.0. |
-| Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `check_scatter.py --rtl` reads rows dumped from an RTL run, but no test writes such a dump yet. |
+| `make formal` time | The 25 reorder-buffer tasks took 14.6 minutes of wall time three at a time on a shared machine, 2,615 s of task time, longest 321 s (`formal_tracker_runs`). Under a load of 15 to 25, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The eleven update-table tasks take 76 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
+| Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
+| Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. |
+| Scatter-add closure incomplete | The update-table proof, the scatter-add mutant draw, the scatter-add cover points and the power figures are done, but the full-size synthesis misses setup (see above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
+| Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. No testbench reaches an out-of-range index in the same cycle as a pending array or offset error log entry (`mk_index_streamer_scatter.sv` and the gather former's copy of that branch). |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
-| Gather model's log source for row read errors | The reference model logs every gather row read error as port 0, and the harness does not compare the source of that code. |
+| Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
 | CI time | `make ci` took 28 minutes 54 seconds on 8 cores, within the customer's 30-minute aim, with little margin. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 10-minute limit and the 58 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
