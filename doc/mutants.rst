@@ -55,6 +55,14 @@ and takes that unit's first line of a kind still wanted in shuffle order. Ties
 go to the unit that comes first in the shuffle, so the draw is still fixed by
 the random source.
 
+``--since REV`` keeps only the lines that ``git diff REV`` marks as added in
+the checked-out file, and every line of a file that ``REV`` does not hold, so
+that a draw can cover the lines that a feature added or changed in files that
+existed before it. It applies after ``--files``.
+
+New rows are numbered on from the highest id that the table has held in its
+git history, so the id of a row that left the table is never given again.
+
 Draws
 -----
 
@@ -101,6 +109,26 @@ and 9 datapath lines. The weighting gave 6 rows to the job engine, 2 to the
 index streamer and 1 each to the register block and the reduction datapath,
 which had the fewest rows for their candidate lines. The third draw has 10
 control and 10 datapath rows, and the table 30 of each.
+
+The fourth draw (M61 to M72) covers gradient scatter-add, which came in with
+the commits after ``78c6592``. The update table, the row writer and the scatter
+path of the index streamer are new files, so every line of them is in the pool.
+Of the address generator, unpack and the reduction datapath, only the lines
+that those commits added or changed are.
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --append 12 --since 78c6592 \
+       --files 'rtl/port/mk_update_table*' 'rtl/port/mk_row_writer*' \
+       rtl/ctrl/mk_index_streamer_scatter.sv 'rtl/port/mk_row_addr*' \
+       rtl/port/mk_unpack.sv 'rtl/port/mk_reduce*'
+
+Its pool held 386 lines, 287 control and 99 datapath, and it took 6 of each.
+The scatter path of the index streamer holds 117 of the pool's lines and drew 6
+rows, the reduction datapath 3, and the address generator, the row writer and
+the update table 1 each. The 8 lines that scatter-add added to unpack only copy
+fields, so none of them is a candidate. The ``mk_update_table`` files map to the
+``update_table`` unit test and the ``mk_row_writer`` files to ``row_writer``.
 
 Operators
 ---------

@@ -32,6 +32,8 @@ UNITS = (
     ("mk_row_cache*", "row_cache", "row_cache"),
     ("mk_reduce*", "reduce", "reduce"),
     ("mk_row_addr*", "row_addr", "row_addr"),
+    ("mk_row_writer*", "row_writer", "row_writer"),
+    ("mk_update_table*", "update_table", "update_table"),
     ("mk_unpack*", "unpack", "unpack"),
     ("mk_port*", "port", "fp32_sum_many_bags"),
     ("mk_ctl_axi*", "ctl_axi", "ctl_axi"),
@@ -471,6 +473,29 @@ def unit_files():
     return files
 
 
+def changed_lines(relative, revision):
+    # lines of the working file that git diff marks as added since the revision
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{relative}"], cwd=ROOT,
+                           capture_output=True)
+    if known.returncode != 0:
+        return set(range(1, len((ROOT / relative).read_text().splitlines()) + 1))
+    diff = subprocess.run(["git", "diff", "--no-ext-diff", "--no-color", "--diff-algorithm=myers",
+                           "--unified=0", revision, "--", relative],
+                          cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def retired_ids():
+    # a row that left the table keeps its id, so ids are taken from the table's whole history
+    history = subprocess.run(["git", "log", "--format=", "--patch", "--", TABLE.relative_to(ROOT)],
+                             cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    return [int(number) for number in re.findall(r"^[-+]M(\d+)\t", history, re.MULTILINE)]
+
+
 def read_table():
     if not TABLE.exists():
         return []
@@ -489,6 +514,9 @@ def main():
                         help="draw only from files whose path matches one of these patterns, "
                         "and from a pattern with a regular expression only the lines of "
                         "statements that assign a matching name")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines added or changed since this revision, "
+                        "and from every line of a file that it does not hold")
     parser.add_argument("--weighted", action="store_true",
                         help="give each row to the unit whose share of the table is furthest "
                         "below its share of the candidate lines")
@@ -500,7 +528,15 @@ def main():
         pattern, _, expression = argument.partition(":")
         selections.append((pattern, re.compile(expression) if expression else None))
 
-    def chosen(relative, entry):
+    if args.since:
+        verify = subprocess.run(["git", "rev-parse", "--verify", "--quiet",
+                                 f"{args.since}^{{commit}}"], cwd=ROOT, capture_output=True)
+        if verify.returncode != 0:
+            print(f"--since {args.since} names no commit")
+            return 1
+    changed = {}
+
+    def selected(relative, entry):
         if not selections:
             return True
         for pattern, expression in selections:
@@ -509,6 +545,13 @@ def main():
             if expression is None or any(expression.search(name) for name in entry["assigned"]):
                 return True
         return False
+
+    def chosen(relative, entry):
+        if not selected(relative, entry):
+            return False
+        if args.since and relative not in changed:
+            changed[relative] = changed_lines(relative, args.since)
+        return not args.since or entry["line"] in changed[relative]
 
     pool, lines_of_unit, unit_of_file = [], {}, {}
     for path in unit_files():
@@ -520,6 +563,9 @@ def main():
             if chosen(relative, entry):
                 entry["unit"], entry["test"] = unit, test
                 pool.append(entry)
+    kinds = [entry["kind"] for entry in pool]
+    print(f"pool of {len(pool)} lines, {kinds.count('control')} control and "
+          f"{kinds.count('datapath')} datapath", file=sys.stderr)
     if args.list:
         for entry in pool:
             print(f"{entry['file']}:{entry['line']}\t{entry['kind']}\t{entry['operator']}\t"
@@ -599,7 +645,7 @@ def main():
         return 1
 
     drawn.sort(key=lambda entry: (entry["file"], entry["line"]))
-    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    first = max([int(row["id"][1:]) for row in rows] + retired_ids(), default=0) + 1
     for number, entry in enumerate(drawn, start=first):
         rows.append({"id": f"M{number:02d}", "file": entry["file"], "line": str(entry["line"]),
                      "kind": entry["kind"], "old": entry["old"], "new": entry["new"],
