@@ -270,17 +270,24 @@ the top, every output except the named ones is dropped, and eqy must prove the
 two designs equivalent. The named outputs must be the only ones that the
 mutated line can reach, so the rest of the design is the same text in both.
 Only the ports are matched, so each output is one partition that holds its
-whole cone, and every register with a synchronous reset starts at its reset
-value (read from the ``$sdff`` cells that ``opt_dff`` finds). The partitions
-are proved with ``abc pdr``. The equivalence therefore holds from reset, which
-is where the specification starts, and a register that no reset reaches a value
-of is never cut into a free input. eqy's default match points with its ``sat``
-strategy are not sound here: a planted change on a reachable branch of the
-Q-Channel state machine (``qacceptn`` kept high on an accept) was reported
-equivalent, and the run above rejects it. A waived row is not run, but its line
-must still be there. Rows that are pending, or whose test is listed in
-``dv/known_failures.txt``, are reported and not run. The run prints one line a
-mutant, ends with ``N passed, N failed`` and exits with 1 on any failure.
+whole cone. Arrays left in the cones are mapped to registers, because sby takes
+no memory cells. Every register starts at the value that one clock edge with
+``rst_n`` low gives it, which ``yosys sim`` finds from an unknown state with
+unknown inputs, and a register that this edge leaves unknown starts at any
+value. The ``$sdff`` cells that ``opt_dff`` finds are not used for this,
+because ``opt_dff`` also takes a constant load under another condition (a count
+cleared while no job is loaded) for a reset. The partitions are proved with
+``abc pdr``. The equivalence therefore holds from reset, which is where the
+specification starts, and a register that no reset reaches a value of is never
+cut into a free input. A cone that holds a clock gate cannot be proved this
+way, because eqy's x propagation takes no clock that may be unknown. eqy's
+default match points with its ``sat`` strategy are not sound here: a planted
+change on a reachable branch of the Q-Channel state machine (``qacceptn`` kept
+high on an accept) was reported equivalent, and the run above rejects it. A
+waived row is not run, but its line must still be there. Rows that are pending,
+or whose test is listed in ``dv/known_failures.txt``, are reported and not run.
+The run prints one line a mutant, ends with ``N passed, N failed`` and exits
+with 1 on any failure.
 
 Results
 -------

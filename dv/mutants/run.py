@@ -169,7 +169,8 @@ def run_mutant(row, build, env, timeout, build_timeout, keep, tests, runtime):
 
 
 def design_script(base, top, outputs):
-    # read every design file, then keep only the outputs that the mutated line can reach
+    # Read every design file, keep only the outputs that the mutated line can reach, and turn the
+    # arrays left in their cones into registers, because sby takes no memory cells.
     files = [line.strip() for line in (ROOT / "rtl" / "mk_emb.f").read_text().splitlines()
              if line.strip() and not line.strip().startswith("#")]
     kept = " ".join(f"o:{output}" for output in outputs) + " %u" * (len(outputs) - 1)
@@ -179,37 +180,49 @@ def design_script(base, top, outputs):
         f"prep -flatten -top {top}",
         f"delete -port o:* {kept} %d",
         "opt_clean -purge",
+        "memory_map",
+        "opt_clean",
     ]
 
 
 def reset_state(base, top, outputs, folder, env, timeout):
-    """The ports of the reduced design, and a setattr line per register that has a reset value."""
+    """The ports of the reduced design, and a setattr line per register that reset sets."""
     netlist = folder / "design.json"
     script = folder / "design.ys"
     script.write_text("\n".join(design_script(base, top, outputs)
-                                + ["opt_dff", f"write_json {netlist}"]) + "\n")
+                                + ["sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w",
+                                   f"write_json {netlist}"]) + "\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=folder, env=env, check=True,
                    capture_output=True, timeout=timeout)
     module = json.loads(netlist.read_text())["modules"][top]
 
-    # reset value of every register bit, from the sync reset flops that opt_dff finds
-    values = {}
+    # State after one clock edge with rst_n low, from an unknown state and unknown inputs. The
+    # $sdff cells of opt_dff are no guide, because it takes any constant load (a count cleared
+    # while no job is loaded, say) for a reset. A flop behind a clock gate may not see the edge,
+    # so only the flops on clk itself keep a value.
+    clock = module["ports"]["clk"]["bits"]
+    clocked = set()
     for cell in module["cells"].values():
-        if cell["type"] not in ("$sdff", "$sdffe", "$sdffce"):
+        if cell["connections"].get("CLK") == clock and "Q" in cell["connections"]:
+            clocked.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
+    values = {}
+    for net in module["netnames"].values():
+        init = str(net.get("attributes", {}).get("init", ""))
+        if len(init) < len(net["bits"]):
             continue
-        value = cell["parameters"]["SRST_VALUE"]
-        for index, bit in enumerate(cell["connections"]["Q"]):
-            if isinstance(bit, int):
-                values[bit] = value[len(value) - 1 - index]
+        for index, bit in enumerate(net["bits"]):
+            if bit in clocked and init[len(init) - 1 - index] in "01":
+                values[bit] = init[len(init) - 1 - index]
 
     lines = []
     for name, net in module["netnames"].items():
-        if net.get("hide_name") or not re.fullmatch(r"[\w.]+", name):
+        if net.get("hide_name") or not re.fullmatch(r"[\w.\[\]]+", name):
             continue
         bits = [values.get(bit, "x") if isinstance(bit, int) else "x" for bit in net["bits"]]
         if all(bit == "x" for bit in bits):
             continue
-        lines.append(f"setattr -set init {len(bits)}'b{''.join(reversed(bits))} w:{name}")
+        escaped = re.sub(r"([\[\]])", r"\\\1", name)
+        lines.append(f"setattr -set init {len(bits)}'b{''.join(reversed(bits))} w:{escaped}")
     return sorted(module["ports"]), lines
 
 
