@@ -330,6 +330,20 @@ builds the whole top-level harness in its own copy, which took 9 minutes, and
 over ``mk_port`` took 7 and 17 minutes in two runs, and those of M13 and M46
 take 10 seconds each.
 
+The rows of the fourth draw were run alone with ``run.py --jobs 2 --ids`` on
+the shared machine (load average 15 to 22). Ten of them were killed by the
+first variant and seed of their test, which took these times per row, builds
+included: ``row_writer`` 2 minutes, ``row_addr`` 3 minutes, ``index_streamer``
+6 to 9 minutes and ``reduce`` 5 to 7.5 minutes. The first run of M67 reported
+no build, because ``softfloatpy``, which the generator of the ``reduce``
+vectors imports, was not yet installed on the machine when that build started.
+It was run again once the package was there, and its test killed it. M64 and
+M72 survived every variant and seed of their tests and are described below.
+No testbench needed a new check. Once the proofs took their starting state from
+a simulated reset cycle, the equivalent rows were run again with M64 and M72
+(``run.py --jobs 2 --ids``). M22 was proved in 4.5 minutes and M13 and M46 in
+2 seconds each.
+
 .. list-table::
    :header-rows: 1
 
@@ -364,10 +378,10 @@ take 10 seconds each.
      - 2
      -
    * - ``index_streamer``
-     - 3
-     - 5
+     - 6
      - 8
-     -
+     - 13
+     - M64 waived
    * - ``job_engine``
      - 3
      - 5
@@ -389,9 +403,9 @@ take 10 seconds each.
      - 1
      -
    * - ``reduce``
+     - 3
      - 1
-     - 1
-     - 2
+     - 4
      -
    * - ``regs``
      - 1
@@ -405,19 +419,29 @@ take 10 seconds each.
      -
    * - ``row_addr``
      - 3
-     - 2
-     - 5
+     - 3
+     - 6
      -
    * - ``row_cache``
      - 4
      - 2
      - 6
      -
+   * - ``row_writer``
+     - 0
+     - 1
+     - 1
+     -
    * - ``unpack``
      - 1
      - 1
      - 1
      - M30 waived
+   * - ``update_table``
+     - 1
+     - 0
+     - 0
+     - M72 survived
    * - ``mk_port`` (top level)
      - 0
      - 1
@@ -429,10 +453,10 @@ take 10 seconds each.
      - 1
      -
    * - All
-     - 29
-     - 30
-     - 55
-     - 3 equivalent, 1 waived
+     - 35
+     - 35
+     - 64
+     - 3 equivalent, 2 waived, 1 survived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -568,6 +592,56 @@ The rows of the third draw and the check that kills each:
      - Submit ring twice its size
      - Testbench check of ``pslverr`` on a ring register write
 
+The rows of the fourth draw and the check that kills each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Change
+     - Killed by
+   * - M61
+     - ``index_streamer``
+     - Bag ready at once only when it waits for its reciprocal
+     - Testbench phase limit
+   * - M62
+     - ``index_streamer``
+     - End of stream or a stop never finishes the bag
+     - ``job_done_after_end`` in ``mk_index_streamer_scatter_chk``
+   * - M63
+     - ``index_streamer``
+     - Range abort on the second index sends it instead of the first
+     - Testbench check of the records sent to each port
+   * - M65
+     - ``index_streamer``
+     - Held record marked last when new records arrive
+     - Testbench check of the records sent to each port
+   * - M66
+     - ``index_streamer``
+     - Bag end marks every record but the held one
+     - Testbench check of the records sent to each port
+   * - M67
+     - ``reduce``
+     - Gradient load on every step that is not a gradient load
+     - ``gradient_write_access`` in ``mk_reduce_chk``
+   * - M68
+     - ``reduce``
+     - Occurrence failed only when its gradient and its own read failed
+     - Testbench check of each destination word
+   * - M69
+     - ``reduce``
+     - Accumulator claim ready without free words, and in reset
+     - Testbench check that no ready is raised in reset
+   * - M70
+     - ``row_addr``
+     - Bag opens without an entry or a free issue slot
+     - ``bag_table_order`` in ``mk_row_addr_chk``
+   * - M71
+     - ``row_writer``
+     - Third quarter of an FP32 word packed from the fourth
+     - Testbench check of each written byte
+
 M30 changes the reset value of the read pointer of the two-entry input buffer
 in ``mk_unpack`` from 0 to 1. The entries are not reset, so the change only
 swaps their roles and no port can tell the difference. It is waived.
@@ -598,3 +672,29 @@ Q-Channel state machine. The state register holds three states in two bits, is
 reset and is only ever assigned one of them, so the branch is never taken. The
 proof from reset shows it, and a proof with the state register cut into a free
 input cannot.
+
+M64 loads the group stage register ``stage_q`` whenever the stage is free,
+instead of only when a group is loaded. In the cycles that differ,
+``stage_valid`` falls. Every reader of ``stage_q`` (the port queues, the
+headers, ``seen`` and ``job_done``) is qualified by ``stage_valid``, which
+rises only in a cycle that loads ``stage_q``, so no port can tell. The eqy run
+from reset over ``mk_index_streamer_scatter`` takes every output of the unit,
+because all of them but ``range_slot`` lie behind ``stage_q``. The cone holds
+the gated clock of the reciprocal divider, so the run above stops with an error.
+With sby's multiclock model and eqy's x propagation off, set by hand, the first
+output partition ran for over 20 minutes in ``abc pdr`` without a result (and
+as long again with ``scorr`` ahead of ``pdr``), because the queue and bag
+storage that reset leaves unknown starts at independent values in the two
+designs. The row is waived, which is the second waiver of the table.
+
+M72 resets the pairwise age bits of the update table to 0 instead of 1. An age
+bit orders two destinations by their last open or join, and a destination is
+touched when it opens, so every pair of open destinations has been ordered by
+touches since the reset, and the reset order never decides which idle
+destination closes. The mutant is equivalent, but eqy did not prove it. At
+full size the cone holds about 2,000 age bits, and ``abc pdr`` reached its
+second frame on the first output partition after 12 minutes. With four
+destinations and two closing rows (the ``update_table_small`` sizes) it had not
+finished the first partition after 7 minutes. The table has no waiver left, so
+the row stays survived, and ``make mutants`` reports it as a failure.
+
