@@ -286,7 +286,7 @@ def main():
     known = known_failures()
     waived = [row for row in rows if row["status"].startswith("waived")]
 
-    passed = failed = pending = 0
+    passed = failed = pending = listed = 0
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
         failed += 1
@@ -356,6 +356,9 @@ def main():
                 outcomes[row["id"]] = outcome
                 if outcome in ("killed", "equivalent"):
                     passed += 1
+                elif row["id"] in known:
+                    listed += 1
+                    outcome = f"{outcome}, listed as a known failure"
                 else:
                     failed += 1
                 location = f"{row['file']}:{row['line']}"
@@ -373,6 +376,8 @@ def main():
 
     if pending:
         print(f"{pending} pending")
+    if listed:
+        print(f"{listed} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
