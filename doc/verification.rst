@@ -1302,8 +1302,8 @@ macros. ``syn/gate/gate.py`` runs them.
        checker left out, and the reset from X below.
    * - ``make gate_synth``
      - The reset from X on the whole netlist of ``make synth``, with an
-       address-space limit on each command (``GATE_MEMORY_GB``, default 14)
-       and a wall-clock limit on all of them together (``GATE_SECONDS``,
+       address-space limit on each command (``GATE_MEMORY_GIB``, default 14
+       GiB) and a wall-clock limit on all of them together (``GATE_SECONDS``,
        default 2,400).
 
 The reset from X builds a testbench from the netlist's ports and runs it in

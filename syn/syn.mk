@@ -63,8 +63,8 @@ gate:
 # reset from X in Icarus on the whole netlist of make synth, within a memory and a wall-clock limit
 GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 GATE_SECONDS ?= 2400
-GATE_MEMORY_GB ?= 14
+GATE_MEMORY_GIB ?= 14
 
 gate_synth:
 	@python3 $(SYN_ROOT)/syn/gate/gate.py --build $(abspath $(BUILD))/gate --netlist $(GATE_NETLIST) \
-	  --top mk_emb --seconds $(GATE_SECONDS) --memory-gb $(GATE_MEMORY_GB)
+	  --top mk_emb --seconds $(GATE_SECONDS) --memory-gib $(GATE_MEMORY_GIB)

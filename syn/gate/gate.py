@@ -56,8 +56,8 @@ def run(command, log, cwd=ROOT):
         return False, f"timed out after {timeout:.0f} s"
     finally:
         # peak resident size of the largest child so far, in kilobytes on Linux
-        peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1e6
-        log.write(f"{time.time() - start:.0f} s, largest child so far {peak:.1f} GB\n")
+        peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
+        log.write(f"{time.time() - start:.0f} s, largest child so far {peak:.1f} GiB\n")
         log.flush()
     log.write(result.stdout)
     return result.returncode == 0, result.stdout
@@ -232,9 +232,9 @@ def block_check(netlist, top, folder):
             status, detail = reset_check(top, top, netlist, folder, log)
         except MemoryError:
             status, detail = "FAIL", "out of memory reading the netlist"
-    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1e6
+    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
     print(f"{top}: reset from X: {status} ({detail}), {time.time() - start:.0f} s, "
-          f"largest process {peak:.1f} GB", flush=True)
+          f"largest process {peak:.1f} GiB", flush=True)
     print(f"{top}: log in {folder / 'gate.log'}")
     return 0 if status == "PASS" else 1
 
@@ -247,13 +247,13 @@ def main():
     parser.add_argument("--netlist", type=pathlib.Path, help="a whole synthesized block instead of units")
     parser.add_argument("--top", default="mk_emb")
     parser.add_argument("--seconds", type=float, help="wall-clock limit of all commands together")
-    parser.add_argument("--memory-gb", type=float, help="address-space limit of each command")
+    parser.add_argument("--memory-gib", type=float, help="address-space limit of each command")
     parser.add_argument("units", nargs="*")
     arguments = parser.parse_args()
     if arguments.seconds:
         LIMITS["deadline"] = time.time() + arguments.seconds
-    if arguments.memory_gb:
-        LIMITS["memory"] = int(arguments.memory_gb * 2**30)
+    if arguments.memory_gib:
+        LIMITS["memory"] = int(arguments.memory_gib * 2**30)
 
     if arguments.netlist:
         return block_check(arguments.netlist, arguments.top, arguments.build / arguments.top)
