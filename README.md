@@ -117,7 +117,9 @@ annotated sources.
 
 Outside CI, `make synth` synthesizes the full design with the stock OpenROAD
 flow and runs `make timing` (OpenSTA at the slow and fast corners),
-`make power` measures idle and busy power on the netlist of `make synth`,
+`make power` measures idle, gather and scatter-add busy power on the netlist of
+`make synth`, `make gate_synth` runs the reset from X on the whole netlist of
+`make synth` within a memory and a time limit,
 `make pnr UNIT=name` lays out one unit (`mk_fp_fma`, `mk_fp_dequant`,
 `mk_ctl_axi`, `mk_job_engine` or `mk_row_cache` with two ways) and prints its
 table, and `make gate UNIT=name` runs the gate-level checks on a laid-out unit:
@@ -134,7 +136,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 97.3% and 96.9% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
 | Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
-| Idle power at most 5% of the throughput case | 0.39%: idle stretch of `idle` 2.35 mW dynamic, steady stretch of `perf_fp16_d128` 597.2 mW (leakage 112 mW in both) | `make power` |
+| Idle power at most 5% of the throughput case | 0.36%: idle stretch of `idle` 2.90 mW dynamic, steady stretch of `perf_fp16_d128` 812.8 mW; the steady stretch of `perf_scatter_fp16_d128` takes 772.8 mW, of which idle is 0.38% (no target); leakage 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,579 of 3,583), 99.7% of branches (1,480 of 1,484), 94 of 94 state-machine points, 158 of 158 cover points; toggles 89% in the control unit testbenches | coverage check in `make test` |
@@ -176,13 +178,13 @@ data beat, measured on seed 1.
 | the same at 0 to 4 cycles (`perf_empty_bags_fast`) | 16,062 | 20,600 |
 | 1,500 empty bags among 699 bags of 2,900 rows (`perf_empty_bags_mixed`) | 21,192 | 25,339 |
 
-The power figures were measured on the design just before the drain-tile
-change, whose 2 x 1,024 new flops sit on the port clocks and are stopped while
-idle. `make power` cuts the netlist into parts of at most 400,000 cells along
+The power figures were measured on the netlist of `make synth` (3,831,718
+cells). `make power` cuts the netlist into parts of at most 400,000 cells along
 its hierarchy and runs OpenSTA `report_power` at the slow corner on one part at
-a time with the activity of each instance from SAIF. In the busy case each
-reorder buffer takes about 110 mW and each FMA lane group about 14.2 mW, and
-the register block is the largest idle consumer at 1.73 mW.
+a time with the activity of each instance from SAIF. In the gather case each
+reorder buffer takes about 126 mW and each FMA lane group about 23.7 mW, in the
+scatter-add case about 119 mW and 21.7 mW, and the register block is the
+largest idle consumer at 1.94 mW. The run took 41 minutes.
 
 `make synth` times the full-size netlist with OpenSTA against
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
@@ -261,9 +263,10 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 |---|---|
 | Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25% in earlier attempts and was not tried again. `mk_job_engine` (39,011 cells) was placed and clock-tree synthesized with setup met (worst slack +433.3 ps at the slow corner after clock-tree synthesis) and globally routed, and was stopped at 30% of the first detailed-routing pass (1,549 violations open, 9.4 GB) so that the full-size timing run, which was killed once by the out-of-memory killer beside it, could finish. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's setup margin (+87.1 ps) is not confirmed after placement. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
-| Gate-level checks of the full netlist | The 3.31-million-cell netlist was not simulated. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
+| Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Setup at the slow corner before placement | `make synth` on the design with scatter-add misses setup by 415.0 ps (TNS -10,031.7 ps) in port 0's reorder buffer, from the read tracker's beat decision through the select of the beat buffer's write-port multiplexer to a tail-capture macro's write enable. Two nets on the path are high-fanout nets on single-drive cells, unbuffered before placement. Port 1's reorder buffer, the same RTL, meets at +64.7 ps. The fix in RTL, a registered stage between the tracker and the beat buffer's write port, adds a place that holds a beat slot, so the reorder-buffer proof's holder and entry groups must take it too. It was not attempted in the time left, so this is the first attempt at this path. The netlist predates the index streamer's range unit, which was timed alone. |
-| Power measured on older RTL | `make power` has not been run with scatter-add, so the idle figure does not include the gradient buffer and row writer, and no scatter-add busy figure exists. See also the note under the measured results. Only 1% to 15% of the leaf pins of a part (74% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
+| Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. The netlist predates the index streamer's range unit. |
+| Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time | The 25 reorder-buffer tasks took 14.6 minutes of wall time three at a time on a shared machine, 2,615 s of task time, longest 321 s (`formal_tracker_runs`). Under a load of 15 to 25, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The eleven update-table tasks take 76 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. |
