@@ -271,7 +271,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. |
 | Mutant M72 survives | M72 resets the update table's age bits to 0 instead of 1. It survives `update_table` and is equivalent, because every destination is touched when it opens, but the eqy proof from reset did not finish (12 minutes at full size, 7 minutes at four destinations) and the table has no waiver left after M30 and M64. It is listed in `dv/known_failures.txt`, so `make mutants` runs it and reports it without failing. |
-| Scatter-add closure incomplete | The update-table proof, the scatter-add mutant draw, the scatter-add cover points and the power figures are done, but the full-size synthesis misses setup (see above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
+| Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but M72 survives unproved (above) and the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. No testbench reaches an out-of-range index in the same cycle as a pending array or offset error log entry (`mk_index_streamer_scatter.sv` and the gather former's copy of that branch). |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
