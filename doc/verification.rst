@@ -1292,10 +1292,15 @@ checked with ``--files 'rtl/port/mk_row_writer*' --covers
 by ``scatter_row_error_abort``, whose abort drops the row with SLVERR on its
 write before it closes.
 
-One branch is missed, at ``mk_index_streamer_scatter.sv`` lines 335 and 336,
-where an out-of-range index waits because an array or offset error log entry
-is pending in the same cycle. The gather former's copy of this branch is
-missed by its own unit testbench too.
+One branch was missed in that run, where an out-of-range index waits because
+an array or offset error log entry is pending in the same cycle. It now lies in
+the range unit that the former and the scatter-add path share.
+
+A full ``make test`` (the clean-clone ``.ci/run`` of the design with every test
+above) reached 206 of 206 cover points, 3,518 of 3,522 source lines and 1,461
+of 1,464 branches of the whole design, and 287 of 288 branches of the index
+streamer. The update table and the row writer were at 100% of lines and
+branches.
 
 Formal proof
 ------------

@@ -139,7 +139,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Idle power at most 5% of the throughput case | 0.36%: idle stretch of `idle` 2.90 mW dynamic, steady stretch of `perf_fp16_d128` 812.8 mW; the steady stretch of `perf_scatter_fp16_d128` takes 772.8 mW, of which idle is 0.38% (no target); leakage 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,579 of 3,583), 99.7% of branches (1,480 of 1,484), 94 of 94 state-machine points, 158 of 158 cover points; toggles 89% in the control unit testbenches | coverage check in `make test` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (25 tasks), the rows group also checked from reset to a depth of 12 cycles (47 s), cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 11 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all ten groups proved unbounded (induction of depth one, yices), cover reaches all five points, 76 s of task time for the eleven tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 69 rows (34 control, 35 datapath): 63 killed, 3 proved equivalent, 2 waived (M30, M64), 1 survived (M72, listed); the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL | `make mutants` |
@@ -248,10 +248,12 @@ testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
 ran on the netlists, and each left a reset from X with every control output
 known.
 
-A clean-clone `.ci/run` took 1,734 s (28 minutes 54 seconds) on an 8-core
-machine with little else running: the models ended at 93 s, lint at 111 s,
-elaboration at 166 s, the 58 mutants at 1,088 s and the 248 tests, proof tasks
-and checks with the coverage check at 1,732 s, all in one make.
+A clean-clone `.ci/run` took 2,468 s (41 minutes) on an 8-core machine that
+was also running `make power` and three other builds: the models ended at
+165 s, lint at 188 s, elaboration at 263 s, the 58 mutants of the table as it
+then stood at 1,597 s and the 280 tests, proof tasks and checks with the
+coverage check at 2,458 s, all in one make. The fourth draw's rows were run
+apart with `dv/mutants/run.py --ids`.
 
 ## Known issues
 
@@ -275,7 +277,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. No testbench reaches an out-of-range index in the same cycle as a pending array or offset error log entry (`mk_index_streamer_scatter.sv` and the gather former's copy of that branch). |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
-| CI time | `make ci` took 28 minutes 54 seconds on 8 cores, within the customer's 30-minute aim, with little margin. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, two proof tasks run to their 10-minute limit and the 58 mutants rebuild their testbenches. A 2-core machine would take about four times as long, which is within the 120-minute limit of CI but has not been measured. |
+| CI time | A clean-clone `.ci/run` took 2,468 s (41 minutes) on 8 cores while a 41-minute `make power` and three other builds ran beside it, over the customer's 30-minute aim. It now holds 280 tests and checks, 36 proof tasks and 69 mutant rows. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, and the mutants rebuild their testbenches. The run on a quiet machine was not measured. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
