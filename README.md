@@ -253,7 +253,9 @@ was also running `make power` and three other builds: the models ended at
 165 s, lint at 188 s, elaboration at 263 s, the 58 mutants of the table as it
 then stood at 1,597 s and the 280 tests, proof tasks and checks with the
 coverage check at 2,458 s, all in one make. The fourth draw's rows were run
-apart with `dv/mutants/run.py --ids`.
+apart with `dv/mutants/run.py --ids`, and a `make mutants` of the final table
+on a clean clone took 988 s on the otherwise quiet machine (68 rows passed, M72
+reported as a known failure).
 
 ## Known issues
 
