@@ -489,7 +489,7 @@ module formal_update_table (
 
   // Invariants of the cycle before, assumed by every task. A task proves its own group from all
   // of them, so the groups together close by induction on time.
-  localparam int unsigned HELD = 16;
+  localparam int unsigned HELD = 18;
 
   logic [HELD-1:0] held;
   logic [HELD-1:0] held_before;
@@ -501,6 +501,8 @@ module formal_update_table (
     age_bad,
     closing_bad,
     words_bad,
+    u_table.u_mk_update_table_chk.open_untouched,
+    u_table.u_mk_update_table_chk.candidate_untouched,
     u_table.u_mk_update_table_chk.row_in_two_destinations,
     u_table.u_mk_update_table_chk.open_row_closing,
     u_table.u_mk_update_table_chk.row_in_two_closing,
@@ -527,6 +529,15 @@ module formal_update_table (
       age_ordered : assert (!age_bad);
       closing_consistent : assert (!closing_bad);
       words_consistent : assert (!words_bad);
+    end
+  end
+
+  // Checked in reset cycles too, because the age order drives the close choice in every cycle
+  // after the first reset edge.
+  always_comb begin
+    if (!initial_cycle) begin
+      open_destinations_touched : assert (!u_table.u_mk_update_table_chk.open_untouched);
+      idle_destinations_touched : assert (!u_table.u_mk_update_table_chk.candidate_untouched);
     end
   end
 

@@ -9,6 +9,7 @@ queue prove
 pipeline prove
 closing prove
 ownership prove
+touched prove
 cover
 
 [options]
@@ -39,6 +40,7 @@ select -set queue formal_update_table/queue_consistent
 select -set pipeline formal_update_table/pipeline_consistent formal_update_table/age_ordered
 select -set closing formal_update_table/closing_consistent
 select -set ownership formal_update_table/words_consistent
+select -set touched formal_update_table/open_destinations_touched formal_update_table/idle_destinations_touched
 rows: chformal -assert -remove formal_update_table/t:$check @rows %d
 counts: chformal -assert -remove formal_update_table/t:$check @counts %d
 closes: chformal -assert -remove formal_update_table/t:$check @closes %d
@@ -49,6 +51,7 @@ queue: chformal -assert -remove formal_update_table/t:$check @queue %d
 pipeline: chformal -assert -remove formal_update_table/t:$check @pipeline %d
 closing: chformal -assert -remove formal_update_table/t:$check @closing %d
 ownership: chformal -assert -remove formal_update_table/t:$check @ownership %d
+touched: chformal -assert -remove formal_update_table/t:$check @touched %d
 cover: chformal -assume -remove formal_update_table/held_before_assumed
 opt_clean
 

@@ -6,6 +6,7 @@ module mk_update_table_chk
     parameter  int unsigned COUNT_WIDTH         = 10,
     parameter  int unsigned QUEUE_DEPTH         = 2,
     localparam int unsigned RING_WIDTH          = GRADIENT_WORD_WIDTH + 1,
+    localparam int unsigned AGE_INDEX_WIDTH     = $clog2(DESTINATION_COUNT),
     localparam int unsigned QUEUE_POINTER_WIDTH = QUEUE_DEPTH > 1 ? $clog2(QUEUE_DEPTH) : 1,
     localparam int unsigned REQUEST_WIDTH       = $bits(row_request_t)
 ) (
@@ -37,7 +38,10 @@ module mk_update_table_chk
     input logic [QUEUE_POINTER_WIDTH:0] queue_count,
     input logic close_push,
     input logic action_leave,
-    input logic [RING_WIDTH-1:0] gradient_bags
+    input logic [RING_WIDTH-1:0] gradient_bags,
+    input logic age_touch,
+    input logic [AGE_INDEX_WIDTH-1:0] age_touch_index,
+    input logic [DESTINATION_COUNT-1:0] age_candidates
 );
 
   typedef logic [COUNT_WIDTH:0] steps_t;
@@ -145,6 +149,17 @@ module mk_update_table_chk
     end
   end
 
+  // Destinations touched since reset, as the age order sees its touches. The reset value of the
+  // age bits is never read while the order ranks only these.
+  logic [DESTINATION_COUNT-1:0] touched;
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (!rst_n) touched[d] <= 1'b0;
+      else if (age_touch && age_touch_index == AGE_INDEX_WIDTH'(d)) touched[d] <= 1'b1;
+    end
+  end
+
   // violations, one flag per property
   logic row_in_two_destinations;
   logic open_row_closing;
@@ -156,6 +171,8 @@ module mk_update_table_chk
   logic words_claimed_twice;
   logic words_used_unowned;
   logic words_freed_unowned;
+  logic open_untouched;
+  logic candidate_untouched;
 
   always_comb begin
     row_in_two_destinations = 1'b0;
@@ -199,6 +216,9 @@ module mk_update_table_chk
       end
     end
   end
+
+  assign open_untouched = |(destination_valid & ~touched);
+  assign candidate_untouched = |(age_candidates & ~touched);
 
   assign closing_row_read = row_valid && request.scatter.kind == ENTRY_OPEN && under_write(
       request.address
@@ -345,6 +365,13 @@ module mk_update_table_chk
   gradient_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(gradient_bags) <= GRADIENT_WORDS);
 
+  // age order
+  open_destinations_touched :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_untouched);
+
+  idle_destinations_touched :
+  assert property (@(posedge clk) disable iff (!rst_n) !candidate_untouched);
+
   scatter_requests_uncached :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid |-> !request.cacheable && !request.leader_valid && !request.marker &&
@@ -388,5 +415,8 @@ bind mk_update_table mk_update_table_chk #(
     .queue_count(u_queue.count),
     .close_push(close_push),
     .action_leave(action_leave),
-    .gradient_bags(gradient_bags)
+    .gradient_bags(gradient_bags),
+    .age_touch(u_age.touch),
+    .age_touch_index(u_age.touch_index),
+    .age_candidates(u_age.candidates)
 );
