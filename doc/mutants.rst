@@ -225,8 +225,10 @@ The table
        knows it.
    * - ``status``
      - ``killed``, ``equivalent: eqy on TOP, output NAME`` naming the
-       equivalence run, ``waived:`` with the reason, or ``pending`` while the
-       test does not pass yet.
+       equivalence run, ``equivalent: sby miter SCRIPT, given task TASK of
+       PROOF`` naming a miter proof and the proof task that shows its
+       assumption, ``waived:`` with the reason, or ``pending`` while the test
+       does not pass yet.
 
 The first line of the file marks the rows as deliberate test bugs. The table
 is committed before a row is run. A row leaves it only if its mutant does not
@@ -271,8 +273,8 @@ of the following.
      - A run hit the wall-clock limit, crashed, or failed without a check.
      - failed
 
-An equivalent row is not run against its test. Its eqy run is repeated instead:
-the original and the mutated RTL are read with ``rtl/mk_emb.f`` and ``TOP`` as
+An equivalent row is not run against its test. Its proof is repeated instead.
+For an eqy row, the original and the mutated RTL are read with ``rtl/mk_emb.f`` and ``TOP`` as
 the top, every output except the named ones is dropped, and eqy must prove the
 two designs equivalent. The named outputs must be the only ones that the
 mutated line can reach, so the rest of the design is the same text in both.
@@ -290,9 +292,21 @@ cut into a free input. A cone that holds a clock gate cannot be proved this
 way, because eqy's x propagation takes no clock that may be unknown. eqy's
 default match points with its ``sat`` strategy are not sound here: a planted
 change on a reachable branch of the Q-Channel state machine (``qacceptn`` kept
-high on an accept) was reported equivalent, and the run above rejects it. A
-waived row is not run, but its line must still be there. Rows that are pending,
-or whose test is listed in ``dv/known_failures.txt``, are reported and not run.
+high on an accept) was reported equivalent, and the run above rejects it.
+
+When eqy cannot decide a unit, a row may name a SymbiYosys miter instead. The
+script ``SCRIPT`` reads the original unit from ``rtl/`` and the mutated one
+from ``$MUTANT_COPY``, which ``run.py`` sets to the row's copy, and it must
+read the row's file from there. It proves the outputs of the two equal from
+reset under an assumption about the unit's inputs. The assumption must be a
+property of the original design, and task ``TASK`` of the proof ``PROOF``
+proves it. The miter runs first and the task after it, and the row is
+equivalent only if both report ``PASS``. A failed, undecided or timed-out run
+makes the row an error.
+
+A waived row is not run, but its line must still be there. Rows that are
+pending, or whose test is listed in ``dv/known_failures.txt``, are reported and
+not run.
 The run prints one line a mutant, ends with ``N passed, N failed`` and exits
 with 1 on any failure.
 
@@ -448,7 +462,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 1
      - 0
      - 0
-     - M72 survived
+     - M72 equivalent
    * - ``mk_port`` (top level)
      - 0
      - 1
@@ -463,7 +477,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 34
      - 35
      - 63
-     - 3 equivalent, 2 waived, 1 survived and listed as a known failure
+     - 4 equivalent and 2 waived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -696,14 +710,43 @@ storage that reset leaves unknown starts at independent values in the two
 designs. The row is waived, which is the second waiver of the table.
 
 M72 resets the pairwise age bits of the update table to 0 instead of 1. An age
-bit orders two destinations by their last open or join, and a destination is
-touched when it opens, so every pair of open destinations has been ordered by
-touches since the reset, and the reset order never decides which idle
-destination closes. The mutant is equivalent, but eqy did not prove it. At
-full size the cone holds about 2,000 age bits, and ``abc pdr`` reached its
-second frame on the first output partition after 12 minutes. With four
-destinations and two closing rows (the ``update_table_small`` sizes) it had not
-finished the first partition after 7 minutes. The table has no waiver left, so
-the row stays survived. It is listed in ``dv/known_failures.txt``, so
-``make mutants`` runs it and reports it as known instead of failing.
+bit orders two destinations by their last open or join. The age order chooses
+among the idle open destinations only, and a destination is touched when it
+opens, so a bit is read only once one of its two destinations has been touched
+since reset, and that touch sets it the same way in both designs. eqy from
+reset did not prove this. At full size the cone holds about 2,000 age bits, and
+``abc pdr`` reached its second frame on the first output partition after 12
+minutes. With four destinations and two closing rows (the
+``update_table_small`` sizes) it had not finished the first partition after 7
+minutes.
+
+The row is proved with a miter instead. ``formal/update_table/age_miter.sby``
+holds the original and the mutated ``mk_update_table_age`` at the full 64
+entries, with a bit per entry that records a touch since reset. Under the
+assumption that every candidate has been touched, it proves that every pair
+with a touched entry holds the same age bit in both designs
+(``touched_pairs_agree``) and that ``oldest_valid`` and ``oldest_index`` agree
+(``oldest_agrees``), in every cycle after the first reset edge. Both are proved
+by induction of depth one with smtbmc and bitwuzla, whose induction step took
+under a minute where yices took 2.5 minutes. The assumption is shown by task
+``touched`` of the update-table proof. ``mk_update_table_chk`` keeps the same
+bit per destination, and the task proves that every open destination, and so
+every destination offered to the age order, has been touched since reset
+(``open_destinations_touched`` and ``idle_destinations_touched``), in reset
+cycles too. That proof runs at four destinations. At full size the two
+properties are concurrent assertions of the checker, so they are simulated in
+every test that binds it, but not proved.
+
+The proofs fail on planted faults, each applied to a copy. The miter finds a
+counterexample one cycle after reset when its assumption is removed (two
+candidates that were never touched, on which the two designs choose different
+oldest entries), and two cycles after reset when a touch of the second entry of
+a pair clears its bit instead of setting it. The ``touched`` task fails when
+the table's opens do not count as touches (a counterexample five cycles after
+reset in a bounded run), and with the age order given only the joins,
+``open_destinations_touched`` stops the ``update_table`` and
+``update_table_small`` benches. ``run.py --jobs 2 --ids M72`` proved the row in
+93 seconds of wall-clock time at a load average of about 12. The miter took 87
+seconds, about half of them in reading the design and building its model, and
+the ``touched`` task 3 seconds.
 

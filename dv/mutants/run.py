@@ -23,6 +23,7 @@ MAX_WAIVED = 2
 KILL = re.compile(r"%Fatal:|Assertion failed in|^FAIL ", re.MULTILINE)
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s*(.*)$")
 EQUIVALENT = re.compile(r"^equivalent: eqy on (\w+), outputs? ([\w.]+(?: [\w.]+)*)$")
+MITER = re.compile(r"^equivalent: sby miter (\S+\.sby), given task (\w+) of (\S+\.sby)$")
 
 
 def read_table():
@@ -266,6 +267,46 @@ def run_equivalence(row, build, env, timeout):
     return row, outcome, f"{time.monotonic() - start:.0f} s, {detail}"
 
 
+def run_sby(command, log, env, timeout):
+    try:
+        result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True,
+                                timeout=timeout, errors="replace")
+    except (subprocess.TimeoutExpired, OSError) as error:
+        return f"{command[-1]} did not finish: {error}"
+    output = result.stdout + result.stderr
+    log.write_text(output)
+    if result.returncode != 0 or "DONE (PASS" not in output:
+        return f"{command[-1]} did not pass, see {log}"
+    return None
+
+
+def run_miter(row, build, env, timeout):
+    # The mutated unit against the original in a miter that assumes what a task of the enclosing
+    # unit's proof shows of the original. Both proofs must pass.
+    start = time.monotonic()
+    copy = build / "mutants" / row["id"]
+    match = MITER.match(row["status"])
+    number = prepare(row, copy)
+    if number is None:
+        return row, "gone", f"{row['file']} no longer holds the old text"
+    miter, task, proof = match.groups()
+
+    # a miter that reads another file of the copy would compare the original with itself
+    script = ROOT / miter
+    if not script.exists() or f"$MUTANT_COPY/{row['file']}" not in script.read_text():
+        return row, "error", f"{miter} does not read the mutated {row['file']}"
+
+    env = dict(env, MUTANT_COPY=str(copy))
+    problem = run_sby(["sby", "-f", "-d", str(copy / "miter"), miter], copy / "miter.log", env,
+                      timeout)
+    if problem is None:
+        problem = run_sby(["sby", "-f", "--prefix", str(copy / "proof"), proof, task],
+                          copy / "proof.log", env, timeout)
+    if problem is not None:
+        return row, "error", f"{time.monotonic() - start:.0f} s, {problem}"
+    return row, "equivalent", f"{time.monotonic() - start:.0f} s, sby proved the miter and {task}"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run every mutant in the table against its test.")
     parser.add_argument("--build", default="build/ci", help="output folder")
@@ -286,7 +327,7 @@ def main():
     known = known_failures()
     waived = [row for row in rows if row["status"].startswith("waived")]
 
-    passed = failed = pending = listed = 0
+    passed = failed = pending = 0
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
         failed += 1
@@ -334,6 +375,8 @@ def main():
     def run_row(row):
         token = slots.acquire()
         try:
+            if MITER.match(row["status"]):
+                return run_miter(row, build, slots.env, args.build_timeout)
             if row["status"].startswith("equivalent"):
                 return run_equivalence(row, build, slots.env, args.build_timeout)
             return run_mutant(row, build, slots.env, args.timeout, args.build_timeout, args.keep,
@@ -356,9 +399,6 @@ def main():
                 outcomes[row["id"]] = outcome
                 if outcome in ("killed", "equivalent"):
                     passed += 1
-                elif row["id"] in known:
-                    listed += 1
-                    outcome = f"{outcome}, listed as a known failure"
                 else:
                     failed += 1
                 location = f"{row['file']}:{row['line']}"
@@ -376,8 +416,6 @@ def main():
 
     if pending:
         print(f"{pending} pending")
-    if listed:
-        print(f"{listed} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
