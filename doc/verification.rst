@@ -1626,6 +1626,9 @@ which also frees the words of destinations that an abort dropped.
      - ``open_never_reads_closing_row``, ``closing_row_not_opened``
    * - Accumulator words are owned by at most one destination and freed once
      - ``words_claimed_once``, ``join_uses_owned_words``, ``words_freed_once``
+   * - Every open destination, and every destination offered to the age
+       order, has been touched since reset
+     - ``open_destinations_touched``, ``idle_destinations_touched``
 
 Each of them is also a concurrent assertion that runs in Verilator in both
 builds of the update table testbench and in every top-level test. The handshake
@@ -1636,7 +1639,8 @@ group, so the groups together close by induction on time. A task that fails,
 stays undecided or reaches its limit fails its entry ``formal_update_<task>``.
 The times are the wall times of the entries in one ``make formal`` run with
 ``JOBS=2`` on the shared 8-core machine at a load average of 13 to 20, 76
-seconds for the eleven tasks. Most of each task's time goes to reading the
+seconds for the first eleven tasks. The twelve tasks took 49 seconds together
+in a later run at a similar load. Most of each task's time goes to reading the
 design.
 
 .. list-table::
@@ -1691,6 +1695,11 @@ design.
        none, and one that is neither open nor held for its close owns words
        only after an abort, until ``port_done``.
      - 5.5
+   * - ``touched``
+     - Every open and every idle destination has been touched since reset,
+       also in reset cycles. This is the assumption of the age-order miter
+       that proves mutant M72 equivalent.
+     - 5.8
    * - ``cover``
      - Reaches all four destinations open and a close on demand at step 8, an
        occurrence waiting on a closing row and freed words claimed again at

@@ -141,8 +141,8 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (25 tasks), the rows group also checked from reset to a depth of 12 cycles (47 s), cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 11 | `make formal` |
-| Update-table bookkeeping proved (four destinations, two closing entries) | all ten groups proved unbounded (induction of depth one, yices), cover reaches all five points, 76 s of task time for the eleven tasks | `make formal` |
-| Mutants killed, proved equivalent or waived (at most two) | 69 rows (34 control, 35 datapath): 63 killed, 3 proved equivalent, 2 waived (M30, M64), 1 survived (M72, listed); the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL | `make mutants` |
+| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
+| Mutants killed, proved equivalent or waived (at most two) | 69 rows (34 control, 35 datapath): 63 killed, 4 proved equivalent (M72 by a miter of the age order with the update-table proof's `touched` task), 2 waived (M30, M64); the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL | `make mutants` |
 | Murphi models under five minutes | four models, no error: `read_protocol` 1,517,182 states in 116 s, `pipeline` 321,372 in 34 s, `update_protocol` 1,719,329 in 39 s, `update_pipeline` 206,548 in 32 s, all four in 314 s within a `make ci` on a loaded machine | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
@@ -271,11 +271,10 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Setup at the slow corner before placement | `make synth` on the design with scatter-add misses setup by 415.0 ps (TNS -10,031.7 ps) in port 0's reorder buffer, from the read tracker's beat decision through the select of the beat buffer's write-port multiplexer to a tail-capture macro's write enable. Two nets on the path are high-fanout nets on single-drive cells, unbuffered before placement. Port 1's reorder buffer, the same RTL, meets at +64.7 ps. The fix in RTL, a registered stage between the tracker and the beat buffer's write port, adds a place that holds a beat slot, so the reorder-buffer proof's holder and entry groups must take it too. It was not attempted in the time left, so this is the first attempt at this path. The netlist predates the index streamer's range unit, which was timed alone. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. The netlist predates the index streamer's range unit. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
-| `make formal` time | The 25 reorder-buffer tasks took 14.6 minutes of wall time three at a time on a shared machine, 2,615 s of task time, longest 321 s (`formal_tracker_runs`). Under a load of 15 to 25, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The eleven update-table tasks take 76 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
+| `make formal` time | The 25 reorder-buffer tasks took 14.6 minutes of wall time three at a time on a shared machine, 2,615 s of task time, longest 321 s (`formal_tracker_runs`). Under a load of 15 to 25, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
-| Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. |
-| Mutant M72 survives | M72 resets the update table's age bits to 0 instead of 1. It survives `update_table` and is equivalent, because every destination is touched when it opens, but the eqy proof from reset did not finish (12 minutes at full size, 7 minutes at four destinations) and the table has no waiver left after M30 and M64. It is listed in `dv/known_failures.txt`, so `make mutants` runs it and reports it without failing. |
-| Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but M72 survives unproved (above) and the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
+| Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
+| Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. No testbench reaches an out-of-range index in the same cycle as a pending array or offset error log entry (`mk_index_streamer_scatter.sv` and the gather former's copy of that branch). |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
