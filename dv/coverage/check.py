@@ -33,6 +33,15 @@ UNITS = [
     ("packages and interfaces", ["rtl/pkg/*.sv", "rtl/if/*.sv"]),
 ]
 
+# Cover modules bound to a unit that several units instantiate, and the instance names of those
+# holders. Their points are counted and checked for each holder, so that neither hides a miss in
+# the other. The range unit serves the gather bag former and the scatter-add path. The harness
+# writes these points once added up over the holders, which is left out here, and once per
+# instance (coverage_write.cpp).
+SHARED_UNITS = {
+    "mk_index_streamer_range_cov": ("former", "scatter"),
+}
+
 # State machines of the control units, each a case statement on its state register. Verilator
 # finds no state machine behind a synchronous reset, so every line and branch point between the
 # case and its endcase must be hit instead.
@@ -76,12 +85,46 @@ def unit_of(name):
 
 def cover_name(fields):
     """A cover point's name without the path down to its cover module, so that both ports and
-    every run add up."""
+    every run add up. A point of a shared unit keeps the name of the instance that holds it."""
     parts = fields.get("h", "").split(".")
     for index, part in enumerate(parts):
         if part.startswith("u_mk_") and part.endswith("_cov"):
-            return ".".join([part[2:]] + parts[index + 1:])
+            module = part[2:]
+            if module in SHARED_UNITS and index >= 2:
+                holder = parts[index - 2]
+                holder = holder[2:] if holder.startswith("u_") else holder
+                return ".".join([module, holder] + parts[index + 1:])
+            return ".".join([module] + parts[index + 1:])
     return fields.get("h", "") or fields.get("o", "")
+
+
+def shared_point(name):
+    """The cover module, holder and point of a shared unit's point, or None for another point."""
+    module, _, rest = name.partition(".")
+    if module not in SHARED_UNITS:
+        return None
+    holder, _, point = rest.partition(".")
+    return module, holder, point
+
+
+def shared_problems(selected, names):
+    """Checks that every selected point of a shared unit is counted apart for each of its
+    holders, given the names of every cover point in the data. A holder that holds a * is the
+    sum over the holders that Verilator writes."""
+    problems = []
+    for name in sorted(selected):
+        shared = shared_point(name)
+        if shared is None:
+            continue
+        module, holder, point = shared
+        if "*" not in holder and holder not in SHARED_UNITS[module]:
+            problems.append(f"cover point {name} has a holder that SHARED_UNITS does not list")
+            continue
+        for other in SHARED_UNITS[module]:
+            if f"{module}.{other}.{point}" not in names:
+                problems.append(f"cover point {module}.{other}.{point} is not in the data, so "
+                                f"it was not written per instance")
+    return sorted(set(problems))
 
 
 def parse(path, points):
@@ -272,6 +315,8 @@ def main():
     tally = collections.defaultdict(lambda: collections.Counter())
     missed = collections.defaultdict(list)
     covers = []
+    cover_names = set()
+    added_up = set()
     stale = []
     fsm_missed = []
     state_points = collections.Counter()
@@ -287,7 +332,13 @@ def main():
             if not (ROOT / name).exists():
                 stale.append(key[2])
                 continue
+            shared = shared_point(key[2])
+            if shared is None or "*" not in shared[1]:
+                cover_names.add(key[2])
             if not cover_selected(key[2]):
+                continue
+            if shared is not None and "*" in shared[1]:
+                added_up.add(key[2])
                 continue
             exclusion = excluded(key, entry, exclusions) if not hit else None
             covers.append((key[2], entry["count"], exclusion))
@@ -415,6 +466,7 @@ def main():
                         f"{name}:{entry['fields'].get('l', '')} missed")
     if not covers:
         problems.append("no cover point in the data")
+    problems += shared_problems({name for name, _, _ in covers} | added_up, cover_names)
     for name, count, exclusion in covers:
         if not count and exclusion is None:
             problems.append(f"cover point {name} missed")

@@ -1,6 +1,6 @@
 dv/coverage/mk_emb_cov.sv
 dv/coverage/mk_job_engine_cov.sv
-dv/coverage/mk_index_streamer_former_cov.sv
+dv/coverage/mk_index_streamer_range_cov.sv
 dv/coverage/mk_regs_cov.sv
 dv/coverage/mk_power_ctrl_cov.sv
 dv/coverage/mk_rob_cov.sv

@@ -5,10 +5,6 @@ module mk_index_streamer_scatter_cov
     input logic rst_n,
     input logic range_valid,
     input logic range_stop,
-    input logic [1:0] index_flag,
-    input logic [1:0] take,
-    input logic finished,
-    input bag_count_t remaining,
     input logic stop_taken,
     input logic stage_valid,
     input logic [1:0] stage_lanes,
@@ -17,41 +13,12 @@ module mk_index_streamer_scatter_cov
     input logic reciprocal_valid
 );
 
-  // an index of the current bag has gone before
-  logic started;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) started <= 1'b0;
-    else if (finished) started <= 1'b0;
-    else if (take != '0) started <= 1'b1;
-  end
-
-  // the flagged index has an index of its own bag before it and after it
-  logic lane0_flagged;
-  logic lane1_flagged;
-  logic zero_middle;
-  logic abort_middle;
-
-  assign lane0_flagged = index_flag[0] && take != '0;
-  assign lane1_flagged = index_flag[1] && take == 2'd2;
-  assign zero_middle = range_valid && !range_stop &&
-      (started || lane1_flagged && !lane0_flagged) &&
-      (remaining > bag_count_t'(take) || lane0_flagged && take == 2'd2);
-  assign abort_middle = range_valid && range_stop &&
-      (started || take == 2'd1) && remaining > bag_count_t'(take) + bag_count_t'(1);
-
   // out-of-range indices
   c_range_zero :
   cover property (@(posedge clk) disable iff (!rst_n) range_valid && !range_stop);
 
   c_range_abort :
   cover property (@(posedge clk) disable iff (!rst_n) range_valid && range_stop);
-
-  c_range_zero_mid_bag :
-  cover property (@(posedge clk) disable iff (!rst_n) zero_middle);
-
-  c_range_abort_mid_bag :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_middle);
 
   // bags
   c_stop_ends_stream :
@@ -74,10 +41,6 @@ bind mk_index_streamer_scatter mk_index_streamer_scatter_cov u_mk_index_streamer
     .rst_n(rst_n),
     .range_valid(range_valid),
     .range_stop(range_stop),
-    .index_flag(index_flag),
-    .take(take),
-    .finished(finished),
-    .remaining(remaining),
     .stop_taken(current_valid && stage_free && !current.stream_end && stop[job_slot]),
     .stage_valid(stage_valid),
     .stage_lanes(stage_q.valid),

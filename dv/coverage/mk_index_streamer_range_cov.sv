@@ -1,16 +1,14 @@
-module mk_index_streamer_former_cov
+module mk_index_streamer_range_cov
   import mk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic range_valid,
-    input logic range_stop,
-    input logic [1:0] load,
-    input logic lane0_flagged,
-    input logic lane1_flagged,
     input logic [1:0] take,
+    input logic [1:0] flagged,
     input logic finished,
-    input bag_count_t remaining
+    input bag_count_t remaining,
+    input logic range_valid,
+    input logic range_stop
 );
 
   // an index of the current bag has gone before
@@ -27,10 +25,9 @@ module mk_index_streamer_former_cov
   logic abort_middle;
 
   assign zero_middle = range_valid && !range_stop
-      && (lane1_flagged && !lane0_flagged ? remaining > bag_count_t'(2)
-                                          : started && remaining > bag_count_t'(1));
+      && (flagged == 2'b10 ? remaining > bag_count_t'(2) : started && remaining > bag_count_t'(1));
   assign abort_middle = range_valid && range_stop
-      && (load == 2'b11 ? remaining > bag_count_t'(2) : started && remaining > bag_count_t'(1));
+      && (take == 2'd1 ? remaining > bag_count_t'(2) : started && remaining > bag_count_t'(1));
 
   c_range_zero_mid_bag :
   cover property (@(posedge clk) disable iff (!rst_n) zero_middle);
@@ -40,15 +37,13 @@ module mk_index_streamer_former_cov
 
 endmodule
 
-bind mk_index_streamer_former mk_index_streamer_former_cov u_mk_index_streamer_former_cov (
+bind mk_index_streamer_range mk_index_streamer_range_cov u_mk_index_streamer_range_cov (
     .clk(clk),
     .rst_n(rst_n),
-    .range_valid(range_valid),
-    .range_stop(range_stop),
-    .load(load),
-    .lane0_flagged(lane0.out_of_range),
-    .lane1_flagged(lane1.out_of_range),
     .take(take),
+    .flagged(flagged),
     .finished(finished),
-    .remaining(current.remaining)
+    .remaining(remaining),
+    .range_valid(range_valid),
+    .range_stop(range_stop)
 );
