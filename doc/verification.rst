@@ -665,6 +665,11 @@ Cover points
      - ``abort_leader_followers``
    * - Every counter above zero before a Q-Channel stop
      - ``counter_clear_qchannel``
+   * - An out-of-range index with indices of its own bag before and after it,
+       under the zero rule and under the abort rule, at the bag former
+       (``mk_index_streamer_range_cov.former.c_range_zero_mid_bag`` and
+       ``c_range_abort_mid_bag``)
+     - ``range_zero``, ``range_abort``
 
 Scatter-add
 -----------
@@ -1019,10 +1024,13 @@ Cover points
 Most of what the update table, the close queue and the row writer decide
 cannot be seen at the ports, so it is counted by cover points in bound
 modules under ``dv/coverage`` (``mk_update_table_cov``,
-``mk_reduce_rows_cov``, ``mk_row_writer_cov`` and
-``mk_index_streamer_scatter_cov``) and by scatter-add points added to
-``mk_rob_cov`` and ``mk_emb_cov``. The counts of the two ports add up, and
-the coverage check of ``make test`` fails when any point is missed. The new
+``mk_reduce_rows_cov``, ``mk_row_writer_cov``,
+``mk_index_streamer_scatter_cov`` and ``mk_index_streamer_range_cov``) and by
+scatter-add points added to ``mk_rob_cov`` and ``mk_emb_cov``. The counts of
+the two ports add up, and the coverage check of ``make test`` fails when any
+point is missed. The range unit is shared by the bag former and the
+scatter-add path, so its points are counted for each of them and named by the
+instance that holds the unit (``former`` or ``scatter``). The new
 units have no case statement on a state register. The action stage of the
 update table and the address side of the row writer keep their state in valid
 flags (``action_valid``, ``gradient_sent``, ``header_valid``,
@@ -1164,14 +1172,20 @@ count in parentheses is the number of the 43 tests of
    * - ``c_scatter_gradient_read_error``
      - An error response on a gradient read.
      - ``scatter_gradient_error``
-   * - ``mk_index_streamer_scatter_cov.c_range_zero``, ``c_range_zero_mid_bag``
-     - An out-of-range index under the zero rule, anywhere and with indices of
-       its bag before and after it.
+   * - ``mk_index_streamer_scatter_cov.c_range_zero``
+     - An out-of-range index under the zero rule.
      - ``scatter_range``, ``scatter_random_21``, ``scatter_random_shared``
-   * - ``c_range_abort``, ``c_range_abort_mid_bag``
+   * - ``c_range_abort``
+     - An out-of-range index under the abort rule.
+     - ``scatter_range``
+   * - ``mk_index_streamer_range_cov.scatter.c_range_zero_mid_bag``
+     - An out-of-range index under the zero rule with indices of its bag
+       before and after it.
+     - ``scatter_range``, ``scatter_random_21``, ``scatter_random_shared``
+   * - ``mk_index_streamer_range_cov.scatter.c_range_abort_mid_bag``
      - The same under the abort rule.
      - ``scatter_range``
-   * - ``c_stop_ends_stream``
+   * - ``mk_index_streamer_scatter_cov.c_stop_ends_stream``
      - An abort ends a job's index stream early.
      - ``scatter_abort_inflight``, ``scatter_abort_queue``, ``scatter_range``
    * - ``c_pair_to_both_ports``
@@ -1280,7 +1294,11 @@ their files.
 
 62 of the 63 cover points selected were hit in that run. The exclusion of
 the drain state machine's default arm in ``mk_reduce_bags.sv`` applies, and no
-new exclusion was needed.
+new exclusion was needed. The two mid-bag range points were then part of
+``mk_index_streamer_scatter_cov``. They are now
+``mk_index_streamer_range_cov.scatter.c_range_zero_mid_bag`` and
+``c_range_abort_mid_bag``, which ``'mk_index_streamer_range_cov.scatter.*'``
+selects.
 
 The point missed in that run, ``c_write_slverr``, is reached by
 ``scatter_write_slverr``, which was added after it. The figures above do not
@@ -1301,6 +1319,29 @@ above) reached 206 of 206 cover points, 3,518 of 3,522 source lines and 1,461
 of 1,464 branches of the whole design, and 287 of 288 branches of the index
 streamer. The update table and the row writer were at 100% of lines and
 branches.
+
+The range points of both holders were checked in a run of the index streamer
+testbench (both variants and seeds), ``range_zero``, ``range_abort``,
+``range_abort_empty_first`` and the scatter-add tests that reach the points of
+the table above (``scatter_range``, ``scatter_random_21``,
+``scatter_random_shared``, ``scatter_repeat_pending``, ``scatter_same_row``,
+``scatter_close_recur``, ``scatter_small_rows``, ``scatter_odd_rows``,
+``scatter_row_error_zero``, ``scatter_row_error_abort``,
+``scatter_gradient_error``, ``scatter_write_slverr``,
+``scatter_abort_inflight``, ``scatter_rows_4k``, ``scatter_formats`` and
+``scatter_alternating``), checked with ``--files
+'rtl/ctrl/mk_index_streamer*'`` and ``--covers`` naming both streamer cover
+modules and the 16 points of the table that show a join, an open, a wait on a
+closing row, a close on demand or at the end of stream, each error kind, an
+abort with row writes in flight, a row across 4 KB and row writes sharing a
+beat across ports. All 26 points selected were hit. The former's zero-rule
+point was hit by ``range_zero`` and by the gather jobs of
+``scatter_random_21`` and ``scatter_random_shared``, and its abort-rule point
+by ``range_abort`` and ``range_abort_empty_first``. The index streamer files
+reached 594 of 598 source lines and 285 of 288 branches. The misses are the
+wait of an out-of-range index for the error log in ``mk_index_streamer_range.sv``
+(four source lines and three branches), which this subset of tests does not
+reach.
 
 Formal proof
 ------------
@@ -1719,6 +1760,15 @@ RAM wrappers, register block, hot-row cache and synchronizer), because on the
 harness it would almost triple the generated model. The cover points are
 ``cover property`` statements and covergroups in bound modules under
 ``dv/coverage``, so the RTL bodies hold none.
+
+The harness writes its data file per instance, so every point keeps its path.
+The check adds the counts of every instance of a point, so the two ports and
+every run add up. The exception is a cover module bound to a unit that two
+units instantiate, listed in ``SHARED_UNITS`` of ``check.py`` with the
+instance names of its holders. Its points are named by holder (for example
+``mk_index_streamer_range_cov.former.c_range_zero_mid_bag``), and the check
+fails when a point is missed for either holder or cannot be told apart by
+holder.
 
 Once every run has ended, the entry named ``coverage`` merges the data files
 and runs ``dv/coverage/check.py``, which reports the line and branch coverage
