@@ -2,12 +2,14 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second set of cases came from a later reading
-of the plan and the requirements. The CR rows come from a review of the built
-design, its tests and its measured figures. Every finding was worked through a concrete
-case and the plan was fixed before the affected RTL was written. The table
-keeps each finding with its failing case, its severity, the fix and the test or
-run that covers it. A row whose test does not exist yet says so.
+requirements and the plan. The DR rows come from that review and the SR rows
+from a later reading of the plan and the requirements. The MC rows are
+counterexamples of the Murphi models, and the plan was fixed before the
+affected RTL was written. The CR rows come from a review of the built design,
+its tests and its measured figures, and were fixed in the RTL, the tests or
+the flow. Every finding was worked through a concrete case. The table keeps
+each finding with its failing case, its severity, the fix and the test or run
+that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +28,10 @@ run that covers it. A row whose test does not exist yet says so.
      - Entries go allocated, complete, released, consumed. Beat space is freed
        in order after consumption, and a leader's only after its youngest
        follower is consumed.
-     - ``long_rows``, ``coalesce``, ``abort_leader_followers``, and the reorder-buffer checkers that no beat slot is written while its entry is unconsumed and that no leader is freed before its youngest follower, in every simulation.
+     - ``long_rows``, ``coalesce``, ``abort_leader_followers``, and the
+       reorder-buffer checkers that no beat slot is written while its entry is
+       unconsumed and that no leader is freed before its youngest follower, in
+       every simulation.
    * - DR2
      - A window match resolved two stages before allocation was used after the
        leader had been released and its entry reused, with allocation stalled
@@ -35,17 +40,20 @@ run that covers it. A row whose test does not exist yet says so.
      - Leaders enter the window at allocation, and the match is checked again
        in the allocation cycle against the leader's state (allocated, not
        released). Otherwise the row is an ordinary read.
-     - ``coalesce``, ``dr2_window_recheck``, ``abort_leader_followers``, the row address unit test with the window assertions of its checker, and the pipeline Murphi model (``make model``).
+     - ``coalesce``, ``dr2_window_recheck``, ``abort_leader_followers``, the
+       row address unit test with the window assertions of its checker, and the
+       pipeline Murphi model (``make model``).
    * - DR3
      - Quantized rows that share a beat got another row's scale and bias (INT8
        dim 8, pitch 16, bag [0, 1] coalesced row 1 onto row 0 with a beat key).
        Tails from the cache, or split across a hit and a missed line, were
        never captured.
      - Wrong result
-     - The window key is the exact row address, length and format. Scale and bias are
-       captured at the beat-buffer write port from either source by byte
-       offset, and a follower uses its leader's tail.
-     - ``dr3_tails``, ``cache_tails``, tails straddling beats in the reorder-buffer unit test and the INT8 and INT4 rows of ``formats``.
+     - The window key is the exact row address, length and format. Scale and
+       bias are captured at the beat-buffer write port from either source by
+       byte offset, and a follower uses its leader's tail.
+     - ``dr3_tails``, ``cache_tails``, tails straddling beats in the
+       reorder-buffer unit test and the INT8 and INT4 rows of ``formats``.
    * - DR4
      - An aborted or empty bag never closed, so the in-order accumulator ring
        stopped freeing and every later job on the port hung.
@@ -53,7 +61,10 @@ run that covers it. A row whose test does not exist yet says so.
      - A bag closes on its last row, and an aborted bag is ended by a marker
        row. Empty bags claim no words. Discarded bags free their words in
        order without a drain.
-     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``, ``abort_inflight``, ``range_abort_empty_first`` and ``abort_small_bags``, which aborts jobs of many empty and small bags on both ports at once.
+     - ``range_abort``, ``slverr_abort``, ``empty_bags``, ``abort_running``,
+       ``abort_inflight``, ``range_abort_empty_first`` and
+       ``abort_small_bags``, which aborts jobs of many empty and small bags on
+       both ports at once.
    * - DR5
      - Abort had no commit point: an abort in the completion cycle wrote a
        second completion, an abort of a posted job was lost, and a queue abort
@@ -62,7 +73,10 @@ run that covers it. A row whose test does not exist yet says so.
      - Abort by 32-bit sequence number. A job commits when its completion is
        queued, later aborts are ignored and reported. An abort of an unfetched
        job is held (four at most). A queue abort samples the producer count.
-     - ``abort_unfetched``, ``abort_held_four``, ``abort_completed``, ``abort_queue`` and the job engine unit test, which sweeps an abort across the commit cycle. ``abort_race`` checks both outcomes of an abort that meets the job's end.
+     - ``abort_unfetched``, ``abort_held_four``, ``abort_completed``,
+       ``abort_queue`` and the job engine unit test, which sweeps an abort
+       across the commit cycle. ``abort_race`` checks both outcomes of an abort
+       that meets the job's end.
    * - DR6
      - No reset value of ``qacceptn`` was legal both when reset hit a running
        and a stopped block, and a synchronizer reset low saw a request that was
@@ -70,7 +84,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Protocol violation
      - ``qreqn`` is low during reset, ``qacceptn``, ``qdeny`` and the
        synchronizer reset low, and the block leaves reset stopped.
-     - ``reset_running``, ``reset_stopped``, ``qchannel`` and the Q-Channel assertions of the power controller's checker.
+     - ``reset_running``, ``reset_stopped``, ``qchannel`` and the Q-Channel
+       assertions of the power controller's checker.
    * - DR7
      - Issue slots held until a bag closed left an idle gap of about one memory
        latency after every eight bags: 83% data cycles at 264 cycles against
@@ -86,7 +101,9 @@ run that covers it. A row whose test does not exist yet says so.
      - Missed bandwidth
      - 1R1W tag banks, reservation of the victim with a pending bit at lookup
        time, a fill writes only data, and no fill is dropped.
-     - ``dr8_miss_bandwidth`` (every lookup misses and reserves, at least 85% data cycles), ``traffic_zipf``, ``cache_results``, the cache unit test and the pipeline Murphi model.
+     - ``dr8_miss_bandwidth`` (every lookup misses and reserves, at least 85%
+       data cycles), ``traffic_zipf``, ``cache_results``, the cache unit test
+       and the pipeline Murphi model.
    * - DR9
      - About 2 KB of array reads in flight covered only 0.65 indices a cycle
        with 64-bit indices and weights, and the port index buffer took one
@@ -100,7 +117,8 @@ run that covers it. A row whose test does not exist yet says so.
        are covered for about 93% of 264 cycles by 256 entries.
      - Wrong budget (no target)
      - Budget corrected. The requirement of covering 200 cycles holds.
-     - ``perf_single_beat`` at 200 and 264 cycles, figures reported in the README.
+     - ``perf_single_beat`` at 200 and 264 cycles, figures reported in the
+       README.
    * - SR1
      - A row that returned old data but waited behind a delayed read at the
        reorder-buffer head stayed in the coalescing window while software
@@ -111,7 +129,9 @@ run that covers it. A row whose test does not exist yet says so.
      - Invalidate-all also clears both windows and cancels matches in the
        compare and allocation stages. Software must invalidate after a table
        change even with the cache disabled.
-     - ``invalidate_rewrite``, whose leaders are held unreleased by slow reads while the row is rewritten, the invalidate case of the row address unit test, and the read-protocol Murphi model.
+     - ``invalidate_rewrite``, whose leaders are held unreleased by slow reads
+       while the row is rewritten, the invalidate case of the row address unit
+       test, and the read-protocol Murphi model.
    * - SR2
      - Two hits in different tag banks could hit the same way in one cycle, but
        each way was one single-port memory, and a hit's data read never waits.
@@ -119,7 +139,9 @@ run that covers it. A row whose test does not exist yet says so.
      - Each way's data is split into four banks selected by line address bits
        [7:6], as the tags are, so the tag-bank arbitration also separates the
        data reads.
-     - ``cache_two_port_way``, the SR2 case of the cache unit test, and the cache checker's assertion that no data bank sees two accesses in a cycle.
+     - ``cache_two_port_way``, the SR2 case of the cache unit test, and the
+       cache checker's assertion that no data bank sees two accesses in a
+       cycle.
    * - SR3
      - With the clock stopped after an accepted quiescence request, an APB
        doorbell either completed without being captured or hung, because
@@ -135,7 +157,9 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result on silicon
      - The accumulator is tiled by lane group, each tile with its own enables,
        and a checker asserts that no tile sees a same-address read and write.
-     - The reduction checker's assertion in every simulation and the reduction unit test. No top-level test can see it, because the behavioral RAM returns X on such a read.
+     - The reduction checker's assertion in every simulation and the reduction
+       unit test. No top-level test can see it, because the behavioral RAM
+       returns X on such a read.
    * - SR5
      - The number of aborts held for unfetched jobs was not defined, so a
        second held abort could replace the first and its job ran.
@@ -150,7 +174,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result
      - Invalidate-all marks every pending way as cancelled, and a fill into a
        cancelled way leaves the line invalid. No epoch is carried by fills.
-     - ``m1_fill_cancel``, the M1 case of the cache unit test and the pipeline Murphi model (``make model``).
+     - ``m1_fill_cancel``, the M1 case of the cache unit test and the pipeline
+       Murphi model (``make model``).
    * - MC2
      - Two missing lookups of one set on consecutive cycles: a stall keyed
        only on the compare stage let the second tag read meet the first
@@ -158,7 +183,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Wrong result
      - A lookup enters the tag read only when no lookup of the same set is in
        that stage or later, and there is no tag bypass.
-     - ``m3_same_set_misses``, the M3 case of the cache unit test and the pipeline Murphi model.
+     - ``m3_same_set_misses``, the M3 case of the cache unit test and the
+       pipeline Murphi model.
    * - MC3
      - A hit to a way was in the bank pipeline when software turned the way
        off, and the change read a powered-down way.
@@ -166,7 +192,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Reservations into the way stop at once, hits continue, and the way is
        cleared and powered down only once it has no pending line and the
        bank's tag read, compare and data read stages are empty.
-     - ``m4_way_off_hit``, the M4 case of the cache unit test and the pipeline Murphi model.
+     - ``m4_way_off_hit``, the M4 case of the cache unit test and the pipeline
+       Murphi model.
    * - CR1
      - The reorder-buffer proof assumed that no row follows a leader and tied
        the cache lookups off, so followers, hits, miss runs and fills, the
@@ -174,8 +201,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Verification gap
      - The proof takes followers, a free cache answering four cycles after
        each lookup, free fills, aborts and error responses, with a checker of
-       the lookup stage. Its pending and reads groups stay undecided within
-       the 840-second limit of a task.
+       the lookup stage. The pending and rows groups were left undecided by
+       this change and are proved since CR10.
      - ``make formal`` (``formal_<group>`` entries of ``make test``), the
        checkers in the rob unit test and every top-level test.
    * - CR2
@@ -274,7 +301,8 @@ run that covers it. A row whose test does not exist yet says so.
        check of the old and new former and scatter-add path (Yosys, every
        register and output proved) showed no change in behaviour.
      - The ``index_streamer`` unit test, the range, error and abort tests of
-       both job kinds, and mutant rows M02, M03 and M51.
+       both job kinds, the range unit's cover points for each holder, and
+       mutant rows M02, M03, M51 and M62 (M62 in the range unit).
 
 Scatter-add review
 ------------------
@@ -307,11 +335,14 @@ from the gather cases above.
        from the close decision to its last write response, during which it is
        never read. The cycle-by-cycle Murphi model of the update table fixed
        these rules before the RTL.
-     - ``scatter_same_row``, ``scatter_alternating``, ``scatter_repeat_pending``,
+     - ``scatter_same_row``, ``scatter_alternating``,
+       ``scatter_repeat_pending``,
        ``scatter_close_recur`` (rows recurring 1, 2 and 3 occurrences after
        their close with AW held back), the update table unit test with the
        pipeline model's counterexamples, ``update_pipeline.m`` and
-       ``update_protocol.m`` (``make model``).
+       ``update_protocol.m`` (``make model``), and the ``rows``,
+       ``closing_rows`` and ``pipeline`` tasks of the update-table proof
+       (``make formal``).
    * - SA2
      - A gather filled row 5's line, software turned the cache off, a scatter
        job wrote row 5 without a lookup, the cache was turned on and a gather
