@@ -156,8 +156,8 @@ follow the first rule above. It writes rows on its write channels:
 * Up to 64 rows can have writes outstanding on each manager.
 * ``bready`` is high whenever the block is out of reset.
 * A row is never written twice at once, and no row is read between the AW
-  handshake of its first burst and its last write response. Rows that share a beat, of one
-  port or of both, are written with disjoint strobes.
+  handshake of its first burst and its last write response. Rows that share a
+  beat, of one port or of both, are written with disjoint strobes.
 
 Control manager
 ~~~~~~~~~~~~~~~
@@ -447,9 +447,10 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x00B8
      - ``COUNT_ROWS_WRITTEN_LO``/``HI``
      - RO
-     - Rows written by scatter-add jobs on either row manager, one per row
-       whose last write response has arrived, error responses included
-       (64-bit, ``HI`` at 0x00BC).
+     - Row writes of scatter-add jobs on either row manager, one per row
+       write whose last write response has arrived, error responses included
+       (64-bit, ``HI`` at 0x00BC). A row written back twice in one job counts
+       twice, and a row dropped without a write is not counted.
    * - 0x00C0
      - ``CACHE_CONTROL``
      - RW
@@ -664,7 +665,9 @@ below without reading any array, when any check fails:
      - The output format is 0 to 2, the reserved control bits are zero, and
        a scatter-add job does not use max pooling.
 
-A valid job of zero bags reads nothing and completes with status OK. The checks come first, so an invalid job of zero bags completes with status INVALID.
+A valid job of zero bags reads nothing and completes with status OK. The
+checks come first, so an invalid job of zero bags completes with status
+INVALID.
 
 Arrays and bags
 ---------------
@@ -1016,7 +1019,9 @@ during a scatter-add job take effect as usual and change none of its results.
 
 Updates are atomic per row against the block's own traffic only. Software
 must not read or write the table, the arrays or the gradient vectors with
-another agent while the job runs.
+another agent while the job runs. The gradient vectors and the arrays must not
+overlap the table's rows, because the block may read them before or after a
+row write. Otherwise the table's final contents are undefined.
 
 Errors and aborts
 ~~~~~~~~~~~~~~~~~
@@ -1047,22 +1052,22 @@ An index affected by both a row and a gradient error is flagged once. A row
 held in a port is written back only when at least one of its indices updated
 it while it was held, so a row whose indices were all dropped keeps its
 memory contents bit for bit, including NaN payloads that an update would have
-made canonical. Every
-failed read adds one log entry, and since the number of reads of a row depends
-on timing, so does the number of entries. If every read of a row fails, every
-index of that row is flagged and the row is unchanged, whatever the timing.
+made canonical. Every failed read adds one log entry, and since the number of
+reads of a row depends on timing, so does the number of entries. If every read
+of a row fails, every index of that row is flagged and the row is unchanged,
+whatever the timing.
 
 An abort of a scatter-add job, by software or by the abort rule, stops new
 reads and new row writes. Rows held in the ports are dropped without being
 written. Reads already issued complete and their data is discarded. Row writes
 already started complete: once the first burst of a row has been issued
 (its ``awvalid`` asserted, which AXI does not let the block withdraw), that
-burst and the rest of the row are written too, even after the abort. This is the one
-exception to the rule that an aborted job issues no new write, and it applies
-to a row split at 4 KB. The completion record is written once neither port
-has a read or a write of the job outstanding. After an aborted job every row
-holds the value it had after some prefix of its own updates in index order
-(possibly none, possibly all of them), never a partly written row.
+burst and the rest of the row are written too, even after the abort. This is
+the one exception to the rule that an aborted job issues no new write, and it
+applies to a row split at 4 KB. The completion record is written once neither
+port has a read or a write of the job outstanding. After an aborted job every
+row holds the value it had after some prefix of its own updates in index
+order (possibly none, possibly all of them), never a partly written row.
 
 An abort by the abort rule has no fixed cycle at the ports. It takes effect
 no later than its error-log entry: once an APB read has returned that entry,
@@ -1074,8 +1079,10 @@ Completion and counters
 A scatter-add job commits only after every row write of the job has its
 write response. ``FLAGGED_ROWS`` counts the flagged indices, ``BAGS_WRITTEN``
 is the job's bag count for the statuses OK, OK_FLAGGED and WRITE_ERROR and 0
-otherwise. ``COUNT_ROWS_WRITTEN`` counts the rows written, and
-``COUNT_BYTES`` includes the gradient and row reads. A valid scatter-add job
+otherwise. The job's row writes are counted in ``COUNT_ROWS_WRITTEN`` and its
+gradient and row reads in ``COUNT_BYTES``, as the register map defines them.
+Its reads are never looked up or coalesced, so they add nothing to
+``COUNT_HITS`` or ``COUNT_COALESCED``. A valid scatter-add job
 of zero bags reads and writes nothing and commits at the descriptor check,
 like a gather job of zero bags, so it does not wait for other jobs to leave
 their slots. A port has at most one row read in flight per open row (64 at
@@ -1094,12 +1101,12 @@ Hot-row cache and coalescing
 The hot-row cache and the coalescing windows never change a result: every
 output and completion record is the same with the cache enabled or disabled
 and with any way mask. They change only the counters and the memory traffic.
-This holds as long as memory does not change under a job, and an error response
-counts as part of the memory contents: a line is filled only by a read without
-error, so a row that failed is read from memory again the next time, and gets
-the same result only if memory answers it the same way. A follower takes its
-leader's data and error. Software that writes
-a table's rows in memory must write ``CACHE_INVALIDATE`` afterwards and before
+This holds as long as memory does not change under a job, and an error
+response counts as part of the memory contents. A line is filled only by a
+read without error, so a row that failed is read from memory again the next
+time, and gets the same result only if memory answers it the same way. A
+follower takes its leader's data and error. Software that writes a table's
+rows in memory must write ``CACHE_INVALIDATE`` afterwards and before
 posting a job that reads them, whether the cache is enabled or not, because the
 coalescing windows can also hold a row in flight. Rows allocated after the
 invalidate is taken use no data fetched before it.
@@ -1110,8 +1117,8 @@ a way change. ``WAY_CHANGE_BUSY`` is high until the ways being turned off have
 no pending fill and are invalid, and for at least one cycle when ways are only
 turned on. The ``WAY_CHANGE`` interrupt is set when it ends. A write of the
 mask already in force starts nothing and sets no interrupt. A way that is
-turned on again starts invalid. A
-further write to ``WAY_ENABLE`` while busy completes with ``pslverr``.
+turned on again starts invalid. A further write to ``WAY_ENABLE`` while busy
+completes with ``pslverr``.
 
 Power
 -----
@@ -1147,8 +1154,10 @@ one bit per unit:
 
 An idle block with ``CLOCK_GATING`` set reads 0 in bits [13:8] once 16 cycles
 have passed since its last work, and an APB access does not wake a unit by
-itself. In the Stopped state of the Q-Channel every bit reads 1, because the
-power controller outside the block stops ``clk``.
+itself. A unit's work includes every AXI transaction it has outstanding, and
+a port's bit stays 1 while the port has a row read or a row write outstanding.
+In the Stopped state of the Q-Channel every bit reads 1, because the power
+controller outside the block stops ``clk``.
 
 Ordering between requests
 -------------------------
@@ -1184,6 +1193,9 @@ Ordering between requests
    * - A row's write-back and a later index of the same row
      - The row is not read until the write-back's last response, then read
        again with the written value.
+   * - Row writes of different rows, and the reads and writes of the two
+       ports
+     - The order is free. Each row's own rule above still holds.
    * - Two rows in one beat, on one port or on both
      - Each row's write strobes cover only its own bytes, so the order of the
        writes is free. A read of the beat may see the other row in any state,
