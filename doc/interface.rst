@@ -1060,9 +1060,9 @@ whatever the timing.
 An abort of a scatter-add job, by software or by the abort rule, stops new
 reads and new row writes. Rows held in the ports are dropped without being
 written. Reads already issued complete and their data is discarded. Row writes
-already started complete: once the first burst of a row has been issued
-(its ``awvalid`` asserted, which AXI does not let the block withdraw), that
-burst and the rest of the row are written too, even after the abort. This is
+already started complete. Once the first burst of a row has been issued (its
+``awvalid`` asserted, which AXI does not let the block withdraw), that burst
+and the rest of the row are written too, even after the abort. This is
 the one exception to the rule that an aborted job issues no new write, and it
 applies to a row split at 4 KB. The completion record is written once neither
 port has a read or a write of the job outstanding. After an aborted job every
@@ -1070,8 +1070,8 @@ row holds the value it had after some prefix of its own updates in index
 order (possibly none, possibly all of them), never a partly written row.
 
 An abort by the abort rule has no fixed cycle at the ports. It takes effect
-no later than its error-log entry: once an APB read has returned that entry,
-no first burst of a row of the job is issued.
+no later than its error-log entry, so once an APB read has returned that
+entry, no first burst of a row of the job is issued.
 
 Completion and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
