@@ -1,14 +1,18 @@
 Malacky-EMB architecture
 ========================
 
-Malacky-EMB runs on one clock around two identical gather ports. The job engine
-walks the descriptor ring and hands jobs to the index streamer, which turns the
+Malacky-EMB runs on one clock around two identical ports. The job engine walks
+the descriptor ring and hands jobs to the index streamer, which turns the
 offset, index and weight arrays into bags and gives each bag whole to one port.
 A port turns the bag's indices into row reads, puts the returned rows back into
 issue order in its reorder buffer, dequantizes them and accumulates them into
 its accumulator SRAM. The output writer drains closed bags from both ports,
 divides, rounds, packs and writes them, and the job engine writes the job's
-completion record once every output write of the job has its response.
+completion record once every output write of the job has its response. A
+scatter-add job runs the same arrays backwards: each port reads the rows that
+its indices name, adds the scaled gradient of each bag into them in index
+order and writes them back in place over the write channels of its row
+manager.
 
 .. code-block:: text
 
@@ -28,9 +32,13 @@ completion record once every output write of the job has its response.
           bags   |          |   bags                | outputs
        +---------v--+    +--v---------+      +------+--------+
        | mk_port 0  |    | mk_port 1  |----->| mk_out_writer |
-       +-----+------+    +-----+------+----->+---------------+
-             |                 |
-          m0_* (512-bit)    m1_* (512-bit AXI4 read)
+       +--+------+--+    +--+------+--+----->+---------------+
+          |      |          |      |
+          |   +--+----------+--+   |
+          |   |  mk_row_cache  |   |
+          |   +----------------+   |
+          |                        |
+        m0_*                     m1_*   (512-bit AXI4 read and write)
 
 Units
 -----
@@ -39,50 +47,138 @@ Units
    :header-rows: 1
 
    * - Unit
-     - Module
+     - Modules
+     - Instances
      - Job
    * - Register block
-     - ``mk_regs``
-     - APB4, control and status, ring registers and doorbells, table
-       descriptor RAM, aborts, interrupts, error log, counters, cache and power
-       control.
+     - ``mk_regs``, ``mk_regs_table``, ``mk_regs_log``, ``mk_regs_counter``
+     - 1
+     - APB4, control and status, ring registers and doorbells, aborts,
+       interrupts, cache and power control. ``mk_regs_table`` holds the table
+       descriptor RAM and serves the job engine's snapshots, ``mk_regs_log``
+       is the 32-entry error log fed by seven sources, and each of the five
+       64-bit event counters is an ``mk_regs_counter``.
    * - Job engine
-     - ``mk_job_engine``
-     - Descriptor fetch in ring order, checks, table snapshot, four job slots,
-       job accounting, completion records, aborts.
+     - ``mk_job_engine``, ``mk_job_engine_check``, ``mk_job_engine_slot``,
+       ``mk_job_engine_completion``
+     - 1
+     - Descriptor fetch in ring order, four job slots, aborts, and the start
+       of a scatter-add job alone with its cache invalidate.
+       ``mk_job_engine_check`` checks a descriptor and takes its table
+       snapshot,
+       ``mk_job_engine_slot`` keeps one slot's accounting and status, and
+       ``mk_job_engine_completion`` writes the completion records in ring
+       order.
    * - Control manager
      - ``mk_ctl_axi``
+     - 1
      - Arbitration of the descriptor, array, completion and output streams onto
        the 256-bit manager.
    * - Index streamer
-     - ``mk_index_streamer``
-     - Offset, index and weight fetch, bag forming at two indices a cycle,
-       bounds check, port choice.
+     - ``mk_index_streamer``, ``mk_index_streamer_fetch``,
+       ``mk_index_streamer_scan``, ``mk_index_streamer_queue``,
+       ``mk_index_streamer_former``, ``mk_index_streamer_scatter``,
+       ``mk_index_streamer_range``
+     - 1
+     - Array fetch, bag forming at two indices a cycle, bounds check, port
+       choice. One ``mk_index_streamer_fetch`` per array issues its bursts,
+       ``mk_index_streamer_scan`` turns offsets into bag counts and finds
+       offset errors, and three ``mk_index_streamer_queue`` buffers hold the
+       bag counts, indices and weights. ``mk_index_streamer_former`` forms
+       gather bags and chooses their port, ``mk_index_streamer_scatter``
+       routes scatter-add records by row parity and computes the mean
+       reciprocal, and each of the two holds an ``mk_index_streamer_range``
+       for the bounds check and its log reports.
    * - Row address generator
-     - ``mk_row_addr``
-     - Index buffer, issue slots, accumulator claims, row address multiply,
-       coalescing window.
+     - ``mk_row_addr``, ``mk_row_addr_header_queue``,
+       ``mk_row_addr_pipeline``, ``mk_row_addr_window``
+     - 2
+     - Index buffer, issue slots, accumulator claims of gather bags.
+       ``mk_row_addr_header_queue`` buffers bag headers,
+       ``mk_row_addr_pipeline`` multiplies the row address and queues the
+       rows, and ``mk_row_addr_window`` is the coalescing window with the
+       allocation stage of gather rows.
+   * - Update table
+     - ``mk_update_table``, ``mk_update_table_age``
+     - 2
+     - Scatter-add only. Open destinations and closing rows keyed by row
+       address, gradient-buffer claims, joins, opens, closes and the end of
+       the job at the port. ``mk_update_table_age`` keeps the order in which
+       destinations were last opened or joined and picks the oldest idle one
+       to close.
    * - Read tracker and reorder buffer
-     - ``mk_rob``
-     - Entry and beat allocation, burst forming, 16 AXI IDs, beat buffer, tail
-       capture, in-order release, error marking.
+     - ``mk_rob``, ``mk_rob_lookup``, ``mk_rob_tracker``
+     - 2
+     - Entry and beat allocation, beat buffer, tail capture, in-order release,
+       error marking. ``mk_rob_lookup`` queues cache lookups and turns runs of
+       missed beats into reads, and ``mk_rob_tracker`` forms bursts on 16 AXI
+       IDs, writes R beats and hit data into the beat buffer and sends fills to
+       the cache.
    * - Unpack and dequantize
      - ``mk_unpack``
-     - Row alignment, format unpack, 64 dequantize lanes.
+     - 2
+     - Row alignment, format unpack, 64 dequantize lanes, scatter-add entry
+       kinds passed on with each step.
    * - Reduction datapath
-     - ``mk_reduce``
-     - 64 FMA lanes, accumulator SRAM, hazard scoreboard, bag regions, drain.
+     - ``mk_reduce``, ``mk_reduce_group``, ``mk_reduce_bags``,
+       ``mk_reduce_rows``
+     - 2
+     - 64 FMA lanes, hazard scoreboard, drains. Each ``mk_reduce_group`` is
+       one lane group of eight lanes with its accumulator tile and its
+       gradient-buffer tile, ``mk_reduce_bags`` keeps the bag regions and the
+       drain order of gather bags, and ``mk_reduce_rows`` queues closed
+       destinations and drains them to the row writer.
+   * - Row writer
+     - ``mk_row_writer``, ``mk_row_writer_pack``, ``mk_row_writer_response``
+     - 2
+     - Scatter-add write-back of closed rows on the row manager's write
+       channels. ``mk_row_writer_pack`` converts words to the table format and
+       shifts them into beats with strobes, and ``mk_row_writer_response``
+       assigns write IDs, matches responses to rows and logs write errors.
+   * - Hot-row cache
+     - ``mk_row_cache``, ``mk_row_cache_state``, ``mk_row_cache_replace``,
+       ``mk_row_cache_ways``, ``mk_row_cache_fill_queue``,
+       ``mk_row_cache_data``
+     - 1
+     - 128 KB, 8 ways, 64-byte lines, shared by both ports. The tag banks and
+       the lookup pipeline are in ``mk_row_cache``. ``mk_row_cache_state``
+       keeps the valid, pending and pseudo-LRU bits, ``mk_row_cache_replace``
+       chooses a victim, ``mk_row_cache_ways`` sequences way mask changes,
+       ``mk_row_cache_fill_queue`` holds one port's fills, and
+       ``mk_row_cache_data`` holds the data macros by way and bank.
    * - Output writer
-     - ``mk_out_writer``
-     - Mean division, rounding to 16-bit formats, beat packing, AXI writes,
-       write responses per job.
+     - ``mk_out_writer``, ``mk_out_writer_axi``
+     - 1
+     - Mean division, rounding to 16-bit formats, beat packing.
+       ``mk_out_writer_axi`` issues the bursts and counts write responses per
+       bag.
    * - Power controller
      - ``mk_power_ctrl``
+     - 1
      - Q-Channel, idle detection, unit clock enables.
+   * - Arithmetic
+     - ``mk_fp_fma``, ``mk_fp_dequant``, ``mk_fp_divide``,
+       ``mk_fp_divide_step``, ``mk_fp_max``, ``mk_fp_narrow``,
+       ``mk_fp_widen``, ``mk_fp_align``, ``mk_fp_lzc``, ``mk_fp_normalize``,
+       ``mk_fp_round``
+     - per use
+     - The five-stage FP32 FMA, the three-stage dequantize FMA, the
+       pipelined divider for mean (output writer) and the mean reciprocal
+       (index streamer), the IEEE maximum, narrowing to FP16 or BF16 and exact
+       widening, and the shift, leading-zero, normalize and round pieces they
+       share.
+   * - Library
+     - ``mk_ram_1r1w``, ``mk_ram_1rw``, ``mk_clock_gate``, ``mk_fifo``,
+       ``mk_sync_2ff``
+     - per use
+     - RAM and clock-gate wrappers, a flop FIFO, and the two-flop synchronizer
+       of ``qreqn``.
 
-``mk_port`` groups the four per-port units. The top is ``mk_emb``. Units talk
-through the interfaces in ``rtl/if`` with modports, and the package
-``mk_pkg`` holds every width, record layout and register offset.
+``mk_port`` groups the six per-port units and merges their job events and
+counter pulses. The top is ``mk_emb``. Units talk through the interfaces in
+``rtl/if`` with modports, the package ``mk_pkg`` holds every width, record
+layout and register offset, and ``mk_fp_pkg`` holds the floating-point
+format constants and the arithmetic latencies.
 
 Job flow
 --------
@@ -110,10 +206,11 @@ streams on their own AXI IDs, with about 8 KB of reads in flight so that 264
 cycles of latency are covered at two indices a cycle. It forms bags from
 consecutive offsets, checks two indices a cycle against the table's row count
 and sends each bag whole to the port with fewer queued rows. The gather bag
-former and the scatter-add path take their indices through one range unit
-(``mk_index_streamer_range``). It reports at most one out-of-range index a
-cycle to the error log, and none while an array or offset error waits for the
-log, so a flagged index that cannot be reported is held for a later cycle.
+former and the scatter-add path each take their indices through an instance
+of the range unit (``mk_index_streamer_range``). It reports at most one
+out-of-range index a cycle to the error log, and none while an array or offset
+error waits for the log, so a flagged index that cannot be reported is held
+for a later cycle.
 Under the abort rule it ends the bag ahead of the flagged index. A bag header
 carries the slot, bag number, index count and output address, computed by
 adding the stride once per bag. An empty bag needs no row, so its header goes
