@@ -399,12 +399,32 @@ job only when every other job has left its slot, invalidates the cache and the
 windows in that cycle, and completes the job once the streamer has ended its
 stream and both ports report that their last row write is answered.
 
+Data flow
+~~~~~~~~~
+
+An index of a scatter-add job is called an occurrence once it reaches a port.
+The streamer sends it to the port that owns its row, with its coefficient in
+the weight field. The address generator computes the row address and passes
+the occurrences of one bag at a time, in index order, to the update table. The
+table sends a gradient load for the bag's first occurrence in the port, and
+then turns each occurrence into a row open, which reads the row into a free
+destination, or a join, which reads nothing. The reorder buffer releases these
+entries in issue order, and unpack turns each into steps. The reduction
+datapath writes the gradient-load steps into the gradient buffer and applies
+``fma(c, g, x)`` for opens and joins to the destination's accumulator words.
+When the table needs a destination's words, or at the end of the job, it
+closes the destination. The datapath then drains the row's words to the row
+writer, which writes the row back, and the last write response of the row
+frees its closing entry in the update table. A port reports the job done once
+its table has closed every destination and every closed row is written.
+
 Streamer
 ~~~~~~~~
 
 Each in-range index goes to the port given by the parity of its value, so a
-row is always handled by one port. The weight field of the record carries the
-coefficient: 1.0, the weight, or the reciprocal of the bag length from a
+row is always handled by one port. Indices flagged by the range unit go to no
+port, and an empty bag sends nothing. The weight field of the record carries
+the coefficient: 1.0, the weight, or the reciprocal of the bag length from a
 pipelined divider in the streamer. A port gets a bag's header, with the
 gradient address in place of the output address, only when the bag has an
 index for it, and the last record of the bag for that port is marked last,
@@ -424,25 +444,30 @@ not used.
 
 The update table holds up to 64 open destinations, keyed by the row address,
 each owning a fixed block of ``W = ceil(dim / 64)`` accumulator words (so
-``min(64, 128 / W)`` of them are usable), a count of its steps in flight and
-its place in a least-recently-joined order, and up to 64 closing rows. On a
-bag's first occurrence it claims ``W`` words of the gradient buffer, in bag
-order, and sends a gradient load to the reorder buffer. An occurrence of an
-open row becomes a join, a reorder-buffer entry without beats. An occurrence
-of an absent row opens a destination, closing the least recently joined idle
-destination when none is free, and reads the row. An occurrence of a closing
-row waits until that row's last write response has arrived. A close is sent
-to the reduction datapath and accepted there before the request that reuses
-the destination's words reaches the reorder buffer. The compare against the
-table and the action on it are separate pipeline stages. An occurrence is
-compared against the table as it stands in the cycle in which it enters the
-action stage, and against the occurrence leaving the action stage in that
-cycle, whose open or join the table shows only a cycle later. A close never
-lets the action stage move on in its own cycle, so the occurrence behind it
-always sees the close. The same row twice in a row therefore joins, and a row
-just chosen for closing waits for its write response and reads again. The stream-end marker closes
-every destination, and the port reports the job done once every closing row is
-written and the rest of the port is idle.
+``min(64, 128 / W)`` of them are usable), a count of its occurrences in flight
+and its place in the order of last open or join, and up to 64 closing rows,
+all in flops. On a bag's first occurrence it claims ``W`` words of the
+gradient buffer, in bag order, and sends a gradient load to the reorder
+buffer. A claim never wraps past the last word of the buffer, so the buffer
+holds ``floor(64 / W)`` bags. An occurrence of an open row becomes a join, a
+reorder-buffer entry without beats. An occurrence of an absent row opens a
+destination, closing the idle destination least recently opened or joined
+when none is free, and reads the row. A destination is idle when none of its
+occurrences is in flight. An occurrence of a closing row waits until that
+row's last write response has arrived. A close is sent to the reduction
+datapath and accepted there before the request that reuses the destination's
+words reaches the reorder buffer. The compare against the table and the action
+on it are separate pipeline stages. An occurrence is compared against the
+table as it stands in the cycle in which it enters the action stage, and
+against the occurrence leaving the action stage in that cycle, whose open or
+join the table shows only a cycle later. A close never lets the action stage
+move on in its own cycle, so the occurrence behind it always sees the close.
+The same row twice in a row therefore joins, and a row just chosen for closing
+waits for its write response and reads again. Requests leave the table
+through a two-entry queue. The stream-end marker closes the destinations one
+at a time as they become idle, and the port reports the job done once no
+destination is open, every closing row is written and the rest of the port is
+idle.
 
 Datapath
 ~~~~~~~~
@@ -454,31 +479,71 @@ elements as for gather and passes the entry kind, the destination and the
 bag's gradient words with every step.
 
 The reduction datapath writes gradient-load steps into the gradient buffer,
-64 words of 64 FP32 lanes in eight 1R1W tiles by lane group. An opening step
-computes ``fma(c, g, x)`` with ``x`` from unpack, and a join reads ``x`` from
-the destination's accumulator word. For FP16 and BF16 tables the result is
-rounded to the table's format and widened again in the pipeline, so the
-accumulator always holds the value the table would hold. A read error on a
-row's opening read marks its destination failed, and one on a gradient load
-marks the bag's gradient failed. The occurrences concerned leave their values
-unchanged and are flagged. The scoreboard orders steps on one destination word
-as it orders steps of one bag, and a step of a destination whose close has not
-yet been drained waits. Every occurrence reports its last step's write to the
-update table, in issue order, which keeps the counts of steps in flight and
-frees the gradient words of a bag after its last occurrence.
+64 words of 64 FP32 lanes in eight 64 x 256-bit 1R1W tiles by lane group. An
+opening step computes ``fma(c, g, x)`` with ``x`` from unpack, and a join
+reads ``x`` from the destination's accumulator word. ``g`` is read from the
+gradient tile in the same cycle as the accumulator. For FP16 and BF16 tables
+the result is rounded to the table's format and widened again in a stage
+after the FMA, so the accumulator always holds the value the table would hold.
+Scatter-add steps therefore write one stage later than gather steps, and the
+scoreboard covers that stage too. A read error on a row's opening read marks
+its destination failed, and one on a gradient load marks the bag's gradient
+failed. The occurrences concerned leave their values unchanged and, under the
+zero rule, are flagged. The scoreboard orders steps on one destination word as
+it orders steps of one bag. Every occurrence reports its last step's write to
+the update table, in issue order, which keeps the counts of occurrences in
+flight and frees the gradient words of a bag after its last occurrence in the
+port.
 
-Row writer
-~~~~~~~~~~
+Close and write-back
+~~~~~~~~~~~~~~~~~~~~
 
-A closed destination is drained word by word to the port's row writer, which
-converts each element to the table's format, shifts the row to its byte
-address with write strobes and writes it in bursts split at 4 KB, one AXI ID
-per row. A row that failed, or whose job was aborted before its first burst
-address was issued, is dropped and reported written at once. Once its first
-burst has been issued a row is written whole. The last write response of a
-row frees its closing entry in the update table and counts the row in
-``COUNT_ROWS_WRITTEN``. An error response is logged with the row's address and
-makes the job's status WRITE_ERROR.
+A close removes the destination from the open set and moves its row address
+to a free closing entry in the same cycle. The close request carries the slot,
+the destination, the closing entry, the word base and count and the row
+address. It waits in the update table until the reduction datapath accepts it
+into an eight-entry close queue (``mk_reduce_rows``). From then until the
+drain has read the destination's last word, steps of that destination are
+held, because the occurrence that takes the words next may already be in the
+pipeline. Closed rows drain one at a time. The row header goes to the row
+writer first, and then the words are read from the accumulator tiles, at most
+one every other cycle, sharing the tiles' read ports with steps as gather
+drains do. The last word reads only the lane groups that hold elements below
+dim.
+
+The row writer issues the row's first write address, and a second one when
+the row crosses a 4 KB boundary, on one of 16 AXI IDs chosen round-robin. An
+ID holds up to four rows, so up to 64 rows await responses on each port. Rows
+go to the packer in the order of their first addresses. The packer forms at
+most one 64-byte beat a cycle. It narrows the elements of FP16 and BF16 rows,
+which is exact because the datapath has already rounded them, shifts the data
+to the row's byte offset with strobes for exactly the row's bytes and puts the
+beat into an eight-beat FIFO. A W beat is sent only after the address of its
+burst has been accepted. Responses of one ID return in order, so each ID
+keeps a ring of its rows, and a split row ends with its second response.
+
+The last response of a row pulses the written status to the update table,
+which frees the closing entry, so an occurrence waiting on that row goes on to
+read it again. The response also counts the row in ``COUNT_ROWS_WRITTEN``. An
+error response on either burst is logged with the row's address, read from a
+64-entry RAM kept for that purpose, and makes the job's status WRITE_ERROR.
+
+A row is dropped instead of written when its opening read failed, when no
+occurrence updated it, or when its job was aborted before its first write
+address was issued. Its words are drained and discarded, and it is reported
+written at once, in a cycle without a write response. Once the first write
+address of a row has been issued the row is written whole, even if the job
+is aborted meanwhile.
+
+Abort
+~~~~~
+
+After an abort the update table drops the occurrences of the job, and its
+stream-end marker drops every open destination without a close. The datapath
+writes no accumulator word of the job, and the row writer drops the closed
+rows whose first address has not been issued. The port reports the job done
+once its closing rows are written or dropped, no occurrence is in flight and
+the rest of the port is idle.
 
 Power
 -----
@@ -509,11 +574,15 @@ wakes the job engine, stands in for the job engine's idle logic.
      - ``mk_index_streamer``
      - ``unit_enable[UNIT_STREAMER]``
    * - ``port0_clk``, ``port1_clk``
-     - ``mk_port`` (address generator, reorder buffer, unpack, reduction)
+     - ``mk_port`` (address generator, update table, reorder buffer, unpack,
+       reduction, row writer)
      - ``unit_enable[UNIT_PORT0]``, ``unit_enable[UNIT_PORT1]``
    * - ``writer_clk``
      - ``mk_out_writer``
      - ``unit_enable[UNIT_WRITER]``
+   * - ``cache_clk``
+     - ``mk_row_cache``
+     - ``unit_enable[UNIT_CACHE]``
    * - ``control_clk``
      - ``mk_ctl_axi``
      - Any of the engine, streamer and writer enables, a transaction
@@ -531,8 +600,8 @@ takes it in the cycle it is raised, without a register. The gate's latch is
 open during the low phase, so the unit is clocked at the edge that completes
 the transfer. The wake terms therefore reach the gate enables combinationally,
 and the paths from the streamer's bag valids, the engine's ``start_valid`` and
-the ports' drain valids into the clock gates must meet the clock period. The
-wake terms are:
+the ports' drain, lookup and fill valids into the clock gates must meet the
+clock period. The wake terms are:
 
 .. list-table::
    :header-rows: 1
@@ -548,7 +617,9 @@ wake terms are:
      - A bag header or index record from the streamer, and
        ``CACHE_INVALIDATE``.
    * - Output writer
-     - A closed bag from either port.
+     - A closed bag from either port, or an empty bag from the streamer.
+   * - Hot-row cache
+     - A lookup or a fill from either port, and ``CACHE_INVALIDATE``.
 
 A new unit follows the same pattern: a clock gate fed by its
 ``unit_enable`` bit, its busy flag in ``unit_busy`` and the valid of every
