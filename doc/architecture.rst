@@ -193,10 +193,11 @@ queued, and ``aborted`` marks a slot whose remaining work must be discarded.
 Job accounting runs on per-slot event counts (``mk_job_event_if``) from four
 sources. The streamer counts bag headers sent and signals the end of its
 stream. Each port counts bags discarded, and the writer counts bags whose
-writes have all been acknowledged. A job is finished when its stream has ended
-and the bags sent equal the bags discarded plus the bags written. Its
-completion record is then queued, which is the commit point for aborts, and
-records are written in ring order.
+writes have all been acknowledged. A gather job is finished when its stream
+has ended and the bags sent equal the bags discarded plus the bags written. A
+scatter-add job counts no bags, and it is finished when its stream has ended
+and both ports have reported it done. The completion record is then queued,
+which is the commit point for aborts, and records are written in ring order.
 
 Index streamer
 --------------
@@ -692,57 +693,146 @@ Budgets
      - 128 words per port: 64 open bags at dim 128, 8 at dim 1,024.
    * - Index supply
      - Two indices a cycle, about 8 KB of array reads in flight.
+   * - Scatter-add destinations
+     - 64 per port, each of ``W = ceil(dim / 64)`` accumulator words, so 64
+       usable at dim 128 and 8 at dim 1,024.
+   * - Gradient buffer
+     - 64 words (16 KB) per port, ``floor(64 / W)`` bags: 32 at dim 128, 4 at
+       dim 1,024.
+   * - Closing rows and row writes
+     - 64 rows per port awaiting write responses, on 16 write IDs of four rows
+       each. A row takes one or two bursts of at most 64 beats.
+   * - Scatter-add reads in flight
+     - At most one row read per open destination and one gradient read per
+       bag in the gradient buffer, within the reorder buffer's 256 entries and
+       512 beats. A join takes an entry and no beats.
+   * - Row write-back
+     - At most one 64-byte beat a cycle per port. The drain reads a word at
+       most every other cycle, two beats of an FP16 or BF16 row and four of an
+       FP32 row.
+   * - Scatter-add throughput case (FP16 table, dim 128, FP32 gradients,
+       pooling factor 40, one data beat a cycle per port for reads and writes
+       together, 200 to 264 cycles)
+     - An occurrence reads 4 row beats and writes 4, and a bag's 8 gradient
+       beats are shared by about 20 occurrences in each port, so an
+       occurrence costs about 8.4 beats and a port runs at most about 0.12
+       occurrences a cycle.
+   * - Scatter-add occupancy in that case
+     - About 32 occurrences in flight at 264 cycles, 4.4 beats each, against
+       512 beats and 256 entries. Each destination is busy about 280 cycles
+       from its open to its last step, so 64 destinations carry up to about
+       0.23 occurrences a cycle. About 33 rows closing at 264 cycles of
+       response latency, against 64. About 3 bags in the gradient buffer.
    * - Timing
      - FMA in 5 stages, dequantize in 3, row multiply in 3, window compare in 2,
-       tag compare in 1 after the RAM, at 2.5 ns.
+       tag compare in 1 after the RAM, scatter-add rounding in 1 after the
+       FMA, update-table compare and action in 2, at 2.5 ns.
 
 Memories
 --------
+
+Every RAM instance of the design is listed here. Other tables (``mk_fifo``
+queues, reorder-buffer entry state, window, update table, age order, cache
+valid, pending and pseudo-LRU bits, error log) are flops.
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
-     - Per
-     - Size
+     - Module
+     - Depth x width (bits)
      - Ports
-   * - Beat buffer
-     - port
-     - 512 x 512 bits
-     - 1R1W
-   * - Accumulator
-     - port
-     - 8 tiles of 128 x 256 bits, bit mask
-     - 1R1W per tile
-   * - Index buffer
-     - port
-     - 512 records, two written a cycle
-     - 1R1W, two banks
-   * - Cache data
-     - shared
-     - 8 ways x 4 banks x 64 lines x 512 bits
-     - 1RW per bank
-   * - Cache tags
-     - shared
-     - 4 banks x 64 sets x 8 tags
-     - 1R1W per bank, bit mask
-   * - Index streamer buffers
-     - shared
-     - index 256 x 266 bits, weight 128 x 265 bits, bag counts 128 x 209 bits
-     - 1R1W each
-   * - Response addresses
-     - output writer
-     - 128 x 43 bits
-     - 1R1W
+     - Instances
    * - Table descriptors
-     - register block
-     - 1,024 entries
+     - ``mk_regs_table``
+     - 1,024 x 127
      - 1RW
+     - 1
+   * - Bag counts
+     - ``mk_index_streamer_queue``
+     - 128 x 210
+     - 1R1W
+     - 1
+   * - Indices
+     - ``mk_index_streamer_queue``
+     - 256 x 266
+     - 1R1W
+     - 1
+   * - Weights
+     - ``mk_index_streamer_queue``
+     - 128 x 266
+     - 1R1W
+     - 1
+   * - Index buffer, even and odd records
+     - ``mk_row_addr``
+     - 256 x 83
+     - 1R1W
+     - 2 per port, 4
+   * - Bag headers
+     - ``mk_row_addr_header_queue``
+     - 64 x 108
+     - 1R1W
+     - 1 per port, 2
+   * - Beat buffer
+     - ``mk_rob``
+     - 512 x 512
+     - 1R1W
+     - 1 per port, 2
+   * - Entry information
+     - ``mk_rob``
+     - 256 x 121
+     - 1R1W
+     - 1 per port, 2
+   * - Tails (scale and bias)
+     - ``mk_rob``
+     - 256 x 64, byte mask
+     - 1R1W
+     - 1 per port, 2
+   * - Cache reservations
+     - ``mk_rob_tracker``
+     - 512 x 45
+     - 1R1W
+     - 1 per port, 2
+   * - Accumulator tiles
+     - ``mk_reduce_group``
+     - 128 x 256
+     - 1R1W
+     - 8 per port, 16
+   * - Gradient buffer tiles
+     - ``mk_reduce_group``
+     - 64 x 256
+     - 1R1W
+     - 8 per port, 16
+   * - Bag information
+     - ``mk_reduce_bags``
+     - 128 x 107
+     - 1R1W
+     - 1 per port, 2
+   * - Row write addresses
+     - ``mk_row_writer_response``
+     - 64 x 48
+     - 1R1W
+     - 1 per port, 2
+   * - Cache tags
+     - ``mk_row_cache``
+     - 64 x 272 (8 tags of 34 bits), mask per tag
+     - 1R1W
+     - 4, one a bank
+   * - Cache data
+     - ``mk_row_cache_data``
+     - 64 x 512
+     - 1RW
+     - 32, one a way and bank
+   * - Output response addresses
+     - ``mk_out_writer_axi``
+     - 128 x 43
+     - 1R1W
+     - 1
 
 RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
 model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
 with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
-The Murphi models fixed three cache rules that the plan left open.
+The Murphi models fixed three cache rules.
 Invalidate-all clears every valid bit and marks every pending way as
 cancelled, and a fill into a cancelled way leaves its line invalid, so no
 epoch travels with a fill. A lookup enters the tag read only when no lookup of
