@@ -109,11 +109,12 @@ Units
    * - Read tracker and reorder buffer
      - ``mk_rob``, ``mk_rob_lookup``, ``mk_rob_tracker``
      - 2
-     - Entry and beat allocation, beat buffer, tail capture, in-order release,
-       error marking. ``mk_rob_lookup`` queues cache lookups and turns runs of
-       missed beats into reads, and ``mk_rob_tracker`` forms bursts on 16 AXI
-       IDs, writes R beats and hit data into the beat buffer and sends fills to
-       the cache.
+     - Entry and beat allocation, beat buffer with its write port shared by R
+       beats and hit data, tail capture, in-order release, error marking.
+       ``mk_rob_lookup`` queues cache lookups and turns runs of missed beats
+       into reads, and ``mk_rob_tracker`` forms bursts on 16 AXI IDs, takes
+       the R beats to the beat buffer's write port and sends fills to the
+       cache.
    * - Unpack and dequantize
      - ``mk_unpack``
      - 2
@@ -486,8 +487,9 @@ reads ``x`` from the destination's accumulator word. ``g`` is read from the
 gradient tile in the same cycle as the accumulator. For FP16 and BF16 tables
 the result is rounded to the table's format and widened again in a stage
 after the FMA, so the accumulator always holds the value the table would hold.
-Scatter-add steps therefore write one stage later than gather steps, and the
-scoreboard covers that stage too. A read error on a row's opening read marks
+Every scatter-add step passes this stage, whatever the table format, so it
+writes one stage later than a gather step, and the scoreboard covers that
+stage too. A read error on a row's opening read marks
 its destination failed, and one on a gradient load marks the bag's gradient
 failed. The occurrences concerned leave their values unchanged and, under the
 zero rule, are flagged. The scoreboard orders steps on one destination word as
