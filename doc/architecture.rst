@@ -1,14 +1,18 @@
 Malacky-EMB architecture
 ========================
 
-Malacky-EMB runs on one clock around two identical gather ports. The job engine
-walks the descriptor ring and hands jobs to the index streamer, which turns the
+Malacky-EMB runs on one clock around two identical ports. The job engine walks
+the descriptor ring and hands jobs to the index streamer, which turns the
 offset, index and weight arrays into bags and gives each bag whole to one port.
 A port turns the bag's indices into row reads, puts the returned rows back into
 issue order in its reorder buffer, dequantizes them and accumulates them into
 its accumulator SRAM. The output writer drains closed bags from both ports,
 divides, rounds, packs and writes them, and the job engine writes the job's
-completion record once every output write of the job has its response.
+completion record once every output write of the job has its response. A
+scatter-add job runs the same arrays backwards: each port reads the rows that
+its indices name, adds the scaled gradient of each bag into them in index
+order and writes them back in place over the write channels of its row
+manager.
 
 .. code-block:: text
 
@@ -28,9 +32,13 @@ completion record once every output write of the job has its response.
           bags   |          |   bags                | outputs
        +---------v--+    +--v---------+      +------+--------+
        | mk_port 0  |    | mk_port 1  |----->| mk_out_writer |
-       +-----+------+    +-----+------+----->+---------------+
-             |                 |
-          m0_* (512-bit)    m1_* (512-bit AXI4 read)
+       +--+------+--+    +--+------+--+----->+---------------+
+          |      |          |      |
+          |   +--+----------+--+   |
+          |   |  mk_row_cache  |   |
+          |   +----------------+   |
+          |                        |
+        m0_*                     m1_*   (512-bit AXI4 read and write)
 
 Units
 -----
@@ -39,50 +47,139 @@ Units
    :header-rows: 1
 
    * - Unit
-     - Module
+     - Modules
+     - Instances
      - Job
    * - Register block
-     - ``mk_regs``
-     - APB4, control and status, ring registers and doorbells, table
-       descriptor RAM, aborts, interrupts, error log, counters, cache and power
-       control.
+     - ``mk_regs``, ``mk_regs_table``, ``mk_regs_log``, ``mk_regs_counter``
+     - 1
+     - APB4, control and status, ring registers and doorbells, aborts,
+       interrupts, cache and power control. ``mk_regs_table`` holds the table
+       descriptor RAM and serves the job engine's snapshots, ``mk_regs_log``
+       is the 32-entry error log fed by seven sources, and each of the five
+       64-bit event counters is an ``mk_regs_counter``.
    * - Job engine
-     - ``mk_job_engine``
-     - Descriptor fetch in ring order, checks, table snapshot, four job slots,
-       job accounting, completion records, aborts.
+     - ``mk_job_engine``, ``mk_job_engine_check``, ``mk_job_engine_slot``,
+       ``mk_job_engine_completion``
+     - 1
+     - Descriptor fetch in ring order, four job slots, aborts, and the start
+       of a scatter-add job alone with its cache invalidate.
+       ``mk_job_engine_check`` checks a descriptor and takes its table
+       snapshot,
+       ``mk_job_engine_slot`` keeps one slot's accounting and status, and
+       ``mk_job_engine_completion`` writes the completion records in ring
+       order.
    * - Control manager
      - ``mk_ctl_axi``
+     - 1
      - Arbitration of the descriptor, array, completion and output streams onto
        the 256-bit manager.
    * - Index streamer
-     - ``mk_index_streamer``
-     - Offset, index and weight fetch, bag forming at two indices a cycle,
-       bounds check, port choice.
+     - ``mk_index_streamer``, ``mk_index_streamer_fetch``,
+       ``mk_index_streamer_scan``, ``mk_index_streamer_queue``,
+       ``mk_index_streamer_former``, ``mk_index_streamer_scatter``,
+       ``mk_index_streamer_range``
+     - 1
+     - Array fetch, bag forming at two indices a cycle, bounds check, port
+       choice. One ``mk_index_streamer_fetch`` per array issues its bursts,
+       ``mk_index_streamer_scan`` turns offsets into bag counts and finds
+       offset errors, and three ``mk_index_streamer_queue`` buffers hold the
+       bag counts, indices and weights. ``mk_index_streamer_former`` forms
+       gather bags and chooses their port, ``mk_index_streamer_scatter``
+       routes scatter-add records by row parity and computes the mean
+       reciprocal, and each of the two holds an ``mk_index_streamer_range``
+       for the bounds check and its log reports.
    * - Row address generator
-     - ``mk_row_addr``
-     - Index buffer, issue slots, accumulator claims, row address multiply,
-       coalescing window.
+     - ``mk_row_addr``, ``mk_row_addr_header_queue``,
+       ``mk_row_addr_pipeline``, ``mk_row_addr_window``
+     - 2
+     - Index buffer, issue slots, accumulator claims of gather bags.
+       ``mk_row_addr_header_queue`` buffers bag headers,
+       ``mk_row_addr_pipeline`` multiplies the row address and queues the
+       rows, and ``mk_row_addr_window`` is the coalescing window with the
+       allocation stage of gather rows.
+   * - Update table
+     - ``mk_update_table``, ``mk_update_table_age``
+     - 2
+     - Scatter-add only. Open destinations and closing rows keyed by row
+       address, gradient-buffer claims, joins, opens, closes and the end of
+       the job at the port. ``mk_update_table_age`` keeps the order in which
+       destinations were last opened or joined and picks the oldest idle one
+       to close.
    * - Read tracker and reorder buffer
-     - ``mk_rob``
-     - Entry and beat allocation, burst forming, 16 AXI IDs, beat buffer, tail
-       capture, in-order release, error marking.
+     - ``mk_rob``, ``mk_rob_lookup``, ``mk_rob_tracker``
+     - 2
+     - Entry and beat allocation, beat buffer with its write port shared by R
+       beats and hit data, tail capture, in-order release, error marking.
+       ``mk_rob_lookup`` queues cache lookups and turns runs of missed beats
+       into reads, and ``mk_rob_tracker`` forms bursts on 16 AXI IDs, takes
+       the R beats to the beat buffer's write port and sends fills to the
+       cache.
    * - Unpack and dequantize
      - ``mk_unpack``
-     - Row alignment, format unpack, 64 dequantize lanes.
+     - 2
+     - Row alignment, format unpack, 64 dequantize lanes, scatter-add entry
+       kinds passed on with each step.
    * - Reduction datapath
-     - ``mk_reduce``
-     - 64 FMA lanes, accumulator SRAM, hazard scoreboard, bag regions, drain.
+     - ``mk_reduce``, ``mk_reduce_group``, ``mk_reduce_bags``,
+       ``mk_reduce_rows``
+     - 2
+     - 64 FMA lanes, hazard scoreboard, drains. Each ``mk_reduce_group`` is
+       one lane group of eight lanes with its accumulator tile and its
+       gradient-buffer tile, ``mk_reduce_bags`` keeps the bag regions and the
+       drain order of gather bags, and ``mk_reduce_rows`` queues closed
+       destinations and drains them to the row writer.
+   * - Row writer
+     - ``mk_row_writer``, ``mk_row_writer_pack``, ``mk_row_writer_response``
+     - 2
+     - Scatter-add write-back of closed rows on the row manager's write
+       channels. ``mk_row_writer_pack`` converts words to the table format and
+       shifts them into beats with strobes, and ``mk_row_writer_response``
+       assigns write IDs, matches responses to rows and logs write errors.
+   * - Hot-row cache
+     - ``mk_row_cache``, ``mk_row_cache_state``, ``mk_row_cache_replace``,
+       ``mk_row_cache_ways``, ``mk_row_cache_fill_queue``,
+       ``mk_row_cache_data``
+     - 1
+     - 128 KB, 8 ways, 64-byte lines, shared by both ports. The tag banks and
+       the lookup pipeline are in ``mk_row_cache``. ``mk_row_cache_state``
+       keeps the valid, pending and pseudo-LRU bits, ``mk_row_cache_replace``
+       chooses a victim, ``mk_row_cache_ways`` sequences way mask changes,
+       ``mk_row_cache_fill_queue`` holds one port's fills, and
+       ``mk_row_cache_data`` holds the data macros by way and bank.
    * - Output writer
-     - ``mk_out_writer``
-     - Mean division, rounding to 16-bit formats, beat packing, AXI writes,
-       write responses per job.
+     - ``mk_out_writer``, ``mk_out_writer_axi``
+     - 1
+     - Mean division, rounding to 16-bit formats, beat packing.
+       ``mk_out_writer_axi`` issues the bursts and counts write responses per
+       bag.
    * - Power controller
      - ``mk_power_ctrl``
+     - 1
      - Q-Channel, idle detection, unit clock enables.
+   * - Arithmetic
+     - ``mk_fp_fma``, ``mk_fp_dequant``, ``mk_fp_divide``,
+       ``mk_fp_divide_step``, ``mk_fp_max``, ``mk_fp_narrow``,
+       ``mk_fp_widen``, ``mk_fp_align``, ``mk_fp_lzc``, ``mk_fp_normalize``,
+       ``mk_fp_round``
+     - per use
+     - The five-stage FP32 FMA, the three-stage dequantize FMA, the
+       pipelined divider for mean (output writer) and the mean reciprocal
+       (index streamer), the IEEE maximum, narrowing to FP16 or BF16 and exact
+       widening, and the shift, leading-zero, normalize and round pieces they
+       share.
+   * - Library
+     - ``mk_ram_1r1w``, ``mk_ram_1rw``, ``mk_clock_gate``, ``mk_fifo``,
+       ``mk_sync_2ff``
+     - per use
+     - RAM and clock-gate wrappers, a flop FIFO, and the two-flop synchronizer
+       of ``qreqn``.
 
-``mk_port`` groups the four per-port units. The top is ``mk_emb``. Units talk
-through the interfaces in ``rtl/if`` with modports, and the package
-``mk_pkg`` holds every width, record layout and register offset.
+``mk_port`` groups the six per-port units and merges their job events and
+counter pulses. The top is ``mk_emb``. Units talk through the interfaces in
+``rtl/if`` with modports, the package ``mk_pkg`` holds every width, record
+layout and register offset, and ``mk_fp_pkg`` holds the floating-point
+format constants and the arithmetic latencies.
 
 Job flow
 --------
@@ -97,10 +194,11 @@ queued, and ``aborted`` marks a slot whose remaining work must be discarded.
 Job accounting runs on per-slot event counts (``mk_job_event_if``) from four
 sources. The streamer counts bag headers sent and signals the end of its
 stream. Each port counts bags discarded, and the writer counts bags whose
-writes have all been acknowledged. A job is finished when its stream has ended
-and the bags sent equal the bags discarded plus the bags written. Its
-completion record is then queued, which is the commit point for aborts, and
-records are written in ring order.
+writes have all been acknowledged. A gather job is finished when its stream
+has ended and the bags sent equal the bags discarded plus the bags written. A
+scatter-add job counts no bags, and it is finished when its stream has ended
+and both ports have reported it done. The completion record is then queued,
+which is the commit point for aborts, and records are written in ring order.
 
 Index streamer
 --------------
@@ -110,10 +208,11 @@ streams on their own AXI IDs, with about 8 KB of reads in flight so that 264
 cycles of latency are covered at two indices a cycle. It forms bags from
 consecutive offsets, checks two indices a cycle against the table's row count
 and sends each bag whole to the port with fewer queued rows. The gather bag
-former and the scatter-add path take their indices through one range unit
-(``mk_index_streamer_range``). It reports at most one out-of-range index a
-cycle to the error log, and none while an array or offset error waits for the
-log, so a flagged index that cannot be reported is held for a later cycle.
+former and the scatter-add path each take their indices through an instance
+of the range unit (``mk_index_streamer_range``). It reports at most one
+out-of-range index a cycle to the error log, and none while an array or offset
+error waits for the log, so a flagged index that cannot be reported is held
+for a later cycle.
 Under the abort rule it ends the bag ahead of the flagged index. A bag header
 carries the slot, bag number, index count and output address, computed by
 adding the stride once per bag. An empty bag needs no row, so its header goes
@@ -302,12 +401,32 @@ job only when every other job has left its slot, invalidates the cache and the
 windows in that cycle, and completes the job once the streamer has ended its
 stream and both ports report that their last row write is answered.
 
+Data flow
+~~~~~~~~~
+
+An index of a scatter-add job is called an occurrence once it reaches a port.
+The streamer sends it to the port that owns its row, with its coefficient in
+the weight field. The address generator computes the row address and passes
+the occurrences of one bag at a time, in index order, to the update table. The
+table sends a gradient load for the bag's first occurrence in the port, and
+then turns each occurrence into a row open, which reads the row into a free
+destination, or a join, which reads nothing. The reorder buffer releases these
+entries in issue order, and unpack turns each into steps. The reduction
+datapath writes the gradient-load steps into the gradient buffer and applies
+``fma(c, g, x)`` for opens and joins to the destination's accumulator words.
+When the table needs a destination's words, or at the end of the job, it
+closes the destination. The datapath then drains the row's words to the row
+writer, which writes the row back, and the last write response of the row
+frees its closing entry in the update table. A port reports the job done once
+its table has closed every destination and every closed row is written.
+
 Streamer
 ~~~~~~~~
 
 Each in-range index goes to the port given by the parity of its value, so a
-row is always handled by one port. The weight field of the record carries the
-coefficient: 1.0, the weight, or the reciprocal of the bag length from a
+row is always handled by one port. Indices flagged by the range unit go to no
+port, and an empty bag sends nothing. The weight field of the record carries
+the coefficient: 1.0, the weight, or the reciprocal of the bag length from a
 pipelined divider in the streamer. A port gets a bag's header, with the
 gradient address in place of the output address, only when the bag has an
 index for it, and the last record of the bag for that port is marked last,
@@ -327,25 +446,30 @@ not used.
 
 The update table holds up to 64 open destinations, keyed by the row address,
 each owning a fixed block of ``W = ceil(dim / 64)`` accumulator words (so
-``min(64, 128 / W)`` of them are usable), a count of its steps in flight and
-its place in a least-recently-joined order, and up to 64 closing rows. On a
-bag's first occurrence it claims ``W`` words of the gradient buffer, in bag
-order, and sends a gradient load to the reorder buffer. An occurrence of an
-open row becomes a join, a reorder-buffer entry without beats. An occurrence
-of an absent row opens a destination, closing the least recently joined idle
-destination when none is free, and reads the row. An occurrence of a closing
-row waits until that row's last write response has arrived. A close is sent
-to the reduction datapath and accepted there before the request that reuses
-the destination's words reaches the reorder buffer. The compare against the
-table and the action on it are separate pipeline stages. An occurrence is
-compared against the table as it stands in the cycle in which it enters the
-action stage, and against the occurrence leaving the action stage in that
-cycle, whose open or join the table shows only a cycle later. A close never
-lets the action stage move on in its own cycle, so the occurrence behind it
-always sees the close. The same row twice in a row therefore joins, and a row
-just chosen for closing waits for its write response and reads again. The stream-end marker closes
-every destination, and the port reports the job done once every closing row is
-written and the rest of the port is idle.
+``min(64, 128 / W)`` of them are usable), a count of its occurrences in flight
+and its place in the order of last open or join, and up to 64 closing rows,
+all in flops. On a bag's first occurrence it claims ``W`` words of the
+gradient buffer, in bag order, and sends a gradient load to the reorder
+buffer. A claim never wraps past the last word of the buffer, so the buffer
+holds ``floor(64 / W)`` bags. An occurrence of an open row becomes a join, a
+reorder-buffer entry without beats. An occurrence of an absent row opens a
+destination, closing the idle destination least recently opened or joined
+when none is free, and reads the row. A destination is idle when none of its
+occurrences is in flight. An occurrence of a closing row waits until that
+row's last write response has arrived. A close is sent to the reduction
+datapath and accepted there before the request that reuses the destination's
+words reaches the reorder buffer. The compare against the table and the action
+on it are separate pipeline stages. An occurrence is compared against the
+table as it stands in the cycle in which it enters the action stage, and
+against the occurrence leaving the action stage in that cycle, whose open or
+join the table shows only a cycle later. A close never lets the action stage
+move on in its own cycle, so the occurrence behind it always sees the close.
+The same row twice in a row therefore joins, and a row just chosen for closing
+waits for its write response and reads again. Requests leave the table
+through a two-entry queue. The stream-end marker closes the destinations one
+at a time as they become idle, and the port reports the job done once no
+destination is open, every closing row is written and the rest of the port is
+idle.
 
 Datapath
 ~~~~~~~~
@@ -357,31 +481,72 @@ elements as for gather and passes the entry kind, the destination and the
 bag's gradient words with every step.
 
 The reduction datapath writes gradient-load steps into the gradient buffer,
-64 words of 64 FP32 lanes in eight 1R1W tiles by lane group. An opening step
-computes ``fma(c, g, x)`` with ``x`` from unpack, and a join reads ``x`` from
-the destination's accumulator word. For FP16 and BF16 tables the result is
-rounded to the table's format and widened again in the pipeline, so the
-accumulator always holds the value the table would hold. A read error on a
-row's opening read marks its destination failed, and one on a gradient load
-marks the bag's gradient failed. The occurrences concerned leave their values
-unchanged and are flagged. The scoreboard orders steps on one destination word
-as it orders steps of one bag, and a step of a destination whose close has not
-yet been drained waits. Every occurrence reports its last step's write to the
-update table, in issue order, which keeps the counts of steps in flight and
-frees the gradient words of a bag after its last occurrence.
+64 words of 64 FP32 lanes in eight 64 x 256-bit 1R1W tiles by lane group. An
+opening step computes ``fma(c, g, x)`` with ``x`` from unpack, and a join
+reads ``x`` from the destination's accumulator word. ``g`` is read from the
+gradient tile in the same cycle as the accumulator. For FP16 and BF16 tables
+the result is rounded to the table's format and widened again in a stage
+after the FMA, so the accumulator always holds the value the table would hold.
+Every scatter-add step passes this stage, whatever the table format, so it
+writes one stage later than a gather step, and the scoreboard covers that
+stage too. A read error on a row's opening read marks
+its destination failed, and one on a gradient load marks the bag's gradient
+failed. The occurrences concerned leave their values unchanged and, under the
+zero rule, are flagged. The scoreboard orders steps on one destination word as
+it orders steps of one bag. Every occurrence reports its last step's write to
+the update table, in issue order, which keeps the counts of occurrences in
+flight and frees the gradient words of a bag after its last occurrence in the
+port.
 
-Row writer
-~~~~~~~~~~
+Close and write-back
+~~~~~~~~~~~~~~~~~~~~
 
-A closed destination is drained word by word to the port's row writer, which
-converts each element to the table's format, shifts the row to its byte
-address with write strobes and writes it in bursts split at 4 KB, one AXI ID
-per row. A row that failed, or whose job was aborted before its first burst
-address was issued, is dropped and reported written at once. Once its first
-burst has been issued a row is written whole. The last write response of a
-row frees its closing entry in the update table and counts the row in
-``COUNT_ROWS_WRITTEN``. An error response is logged with the row's address and
-makes the job's status WRITE_ERROR.
+A close removes the destination from the open set and moves its row address
+to a free closing entry in the same cycle. The close request carries the slot,
+the destination, the closing entry, the word base and count and the row
+address. It waits in the update table until the reduction datapath accepts it
+into an eight-entry close queue (``mk_reduce_rows``). From then until the
+drain has read the destination's last word, steps of that destination are
+held, because the occurrence that takes the words next may already be in the
+pipeline. Closed rows drain one at a time. The row header goes to the row
+writer first, and then the words are read from the accumulator tiles, at most
+one every other cycle, sharing the tiles' read ports with steps as gather
+drains do. The last word reads only the lane groups that hold elements below
+dim.
+
+The row writer issues the row's first write address, and a second one when
+the row crosses a 4 KB boundary, on one of 16 AXI IDs chosen round-robin. An
+ID holds up to four rows, so up to 64 rows await responses on each port. Rows
+go to the packer in the order of their first addresses. The packer forms at
+most one 64-byte beat a cycle. It narrows the elements of FP16 and BF16 rows,
+which is exact because the datapath has already rounded them, shifts the data
+to the row's byte offset with strobes for exactly the row's bytes and puts the
+beat into an eight-beat FIFO. A W beat is sent only after the address of its
+burst has been accepted. Responses of one ID return in order, so each ID
+keeps a ring of its rows, and a split row ends with its second response.
+
+The last response of a row pulses the written status to the update table,
+which frees the closing entry, so an occurrence waiting on that row goes on to
+read it again. The response also counts the row in ``COUNT_ROWS_WRITTEN``. An
+error response on either burst is logged with the row's address, read from a
+64-entry RAM kept for that purpose, and makes the job's status WRITE_ERROR.
+
+A row is dropped instead of written when its opening read failed, when no
+occurrence updated it, or when its job was aborted before its first write
+address was issued. Its words are drained and discarded, and it is reported
+written at once, in a cycle without a write response. Once the first write
+address of a row has been issued the row is written whole, even if the job
+is aborted meanwhile.
+
+Abort
+~~~~~
+
+After an abort the update table drops the occurrences of the job, and its
+stream-end marker drops every open destination without a close. The datapath
+writes no accumulator word of the job, and the row writer drops the closed
+rows whose first address has not been issued. The port reports the job done
+once its closing rows are written or dropped, no occurrence is in flight and
+the rest of the port is idle.
 
 Power
 -----
@@ -412,11 +577,15 @@ wakes the job engine, stands in for the job engine's idle logic.
      - ``mk_index_streamer``
      - ``unit_enable[UNIT_STREAMER]``
    * - ``port0_clk``, ``port1_clk``
-     - ``mk_port`` (address generator, reorder buffer, unpack, reduction)
+     - ``mk_port`` (address generator, update table, reorder buffer, unpack,
+       reduction, row writer)
      - ``unit_enable[UNIT_PORT0]``, ``unit_enable[UNIT_PORT1]``
    * - ``writer_clk``
      - ``mk_out_writer``
      - ``unit_enable[UNIT_WRITER]``
+   * - ``cache_clk``
+     - ``mk_row_cache``
+     - ``unit_enable[UNIT_CACHE]``
    * - ``control_clk``
      - ``mk_ctl_axi``
      - Any of the engine, streamer and writer enables, a transaction
@@ -434,8 +603,8 @@ takes it in the cycle it is raised, without a register. The gate's latch is
 open during the low phase, so the unit is clocked at the edge that completes
 the transfer. The wake terms therefore reach the gate enables combinationally,
 and the paths from the streamer's bag valids, the engine's ``start_valid`` and
-the ports' drain valids into the clock gates must meet the clock period. The
-wake terms are:
+the ports' drain, lookup and fill valids into the clock gates must meet the
+clock period. The wake terms are:
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +620,9 @@ wake terms are:
      - A bag header or index record from the streamer, and
        ``CACHE_INVALIDATE``.
    * - Output writer
-     - A closed bag from either port.
+     - A closed bag from either port, or an empty bag from the streamer.
+   * - Hot-row cache
+     - A lookup or a fill from either port, and ``CACHE_INVALIDATE``.
 
 A new unit follows the same pattern: a clock gate fed by its
 ``unit_enable`` bit, its busy flag in ``unit_busy`` and the valid of every
@@ -524,57 +695,146 @@ Budgets
      - 128 words per port: 64 open bags at dim 128, 8 at dim 1,024.
    * - Index supply
      - Two indices a cycle, about 8 KB of array reads in flight.
+   * - Scatter-add destinations
+     - 64 per port, each of ``W = ceil(dim / 64)`` accumulator words, so 64
+       usable at dim 128 and 8 at dim 1,024.
+   * - Gradient buffer
+     - 64 words (16 KB) per port, ``floor(64 / W)`` bags: 32 at dim 128, 4 at
+       dim 1,024.
+   * - Closing rows and row writes
+     - 64 rows per port awaiting write responses, on 16 write IDs of four rows
+       each. A row takes one or two bursts of at most 64 beats.
+   * - Scatter-add reads in flight
+     - At most one row read per open destination and one gradient read per
+       bag in the gradient buffer, within the reorder buffer's 256 entries and
+       512 beats. A join takes an entry and no beats.
+   * - Row write-back
+     - At most one 64-byte beat a cycle per port. The drain reads a word at
+       most every other cycle, two beats of an FP16 or BF16 row and four of an
+       FP32 row.
+   * - Scatter-add throughput case (FP16 table, dim 128, FP32 gradients,
+       pooling factor 40, one data beat a cycle per port for reads and writes
+       together, 200 to 264 cycles)
+     - An occurrence reads 4 row beats and writes 4, and a bag's 8 gradient
+       beats are shared by about 20 occurrences in each port, so an
+       occurrence costs about 8.4 beats and a port runs at most about 0.12
+       occurrences a cycle.
+   * - Scatter-add occupancy in that case
+     - About 32 occurrences in flight at 264 cycles, 4.4 beats each, against
+       512 beats and 256 entries. Each destination is busy about 280 cycles
+       from its open to its last step, so 64 destinations carry up to about
+       0.23 occurrences a cycle. About 33 rows closing at 264 cycles of
+       response latency, against 64. About 3 bags in the gradient buffer.
    * - Timing
      - FMA in 5 stages, dequantize in 3, row multiply in 3, window compare in 2,
-       tag compare in 1 after the RAM, at 2.5 ns.
+       tag compare in 1 after the RAM, scatter-add rounding in 1 after the
+       FMA, update-table compare and action in 2, at 2.5 ns.
 
 Memories
 --------
+
+Every RAM instance of the design is listed here. Other tables (``mk_fifo``
+queues, reorder-buffer entry state, window, update table, age order, cache
+valid, pending and pseudo-LRU bits, error log) are flops.
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
-     - Per
-     - Size
+     - Module
+     - Depth x width (bits)
      - Ports
-   * - Beat buffer
-     - port
-     - 512 x 512 bits
-     - 1R1W
-   * - Accumulator
-     - port
-     - 8 tiles of 128 x 256 bits, bit mask
-     - 1R1W per tile
-   * - Index buffer
-     - port
-     - 512 records, two written a cycle
-     - 1R1W, two banks
-   * - Cache data
-     - shared
-     - 8 ways x 4 banks x 64 lines x 512 bits
-     - 1RW per bank
-   * - Cache tags
-     - shared
-     - 4 banks x 64 sets x 8 tags
-     - 1R1W per bank, bit mask
-   * - Index streamer buffers
-     - shared
-     - index 256 x 266 bits, weight 128 x 265 bits, bag counts 128 x 209 bits
-     - 1R1W each
-   * - Response addresses
-     - output writer
-     - 128 x 43 bits
-     - 1R1W
+     - Instances
    * - Table descriptors
-     - register block
-     - 1,024 entries
+     - ``mk_regs_table``
+     - 1,024 x 127
      - 1RW
+     - 1
+   * - Bag counts
+     - ``mk_index_streamer_queue``
+     - 128 x 210
+     - 1R1W
+     - 1
+   * - Indices
+     - ``mk_index_streamer_queue``
+     - 256 x 266
+     - 1R1W
+     - 1
+   * - Weights
+     - ``mk_index_streamer_queue``
+     - 128 x 266
+     - 1R1W
+     - 1
+   * - Index buffer, even and odd records
+     - ``mk_row_addr``
+     - 256 x 83
+     - 1R1W
+     - 2 per port, 4
+   * - Bag headers
+     - ``mk_row_addr_header_queue``
+     - 64 x 108
+     - 1R1W
+     - 1 per port, 2
+   * - Beat buffer
+     - ``mk_rob``
+     - 512 x 512
+     - 1R1W
+     - 1 per port, 2
+   * - Entry information
+     - ``mk_rob``
+     - 256 x 121
+     - 1R1W
+     - 1 per port, 2
+   * - Tails (scale and bias)
+     - ``mk_rob``
+     - 256 x 64, byte mask
+     - 1R1W
+     - 1 per port, 2
+   * - Cache reservations
+     - ``mk_rob_tracker``
+     - 512 x 45
+     - 1R1W
+     - 1 per port, 2
+   * - Accumulator tiles
+     - ``mk_reduce_group``
+     - 128 x 256
+     - 1R1W
+     - 8 per port, 16
+   * - Gradient buffer tiles
+     - ``mk_reduce_group``
+     - 64 x 256
+     - 1R1W
+     - 8 per port, 16
+   * - Bag information
+     - ``mk_reduce_bags``
+     - 128 x 107
+     - 1R1W
+     - 1 per port, 2
+   * - Row write addresses
+     - ``mk_row_writer_response``
+     - 64 x 48
+     - 1R1W
+     - 1 per port, 2
+   * - Cache tags
+     - ``mk_row_cache``
+     - 64 x 272 (8 tags of 34 bits), mask per tag
+     - 1R1W
+     - 4, one a bank
+   * - Cache data
+     - ``mk_row_cache_data``
+     - 64 x 512
+     - 1RW
+     - 32, one a way and bank
+   * - Output response addresses
+     - ``mk_out_writer_axi``
+     - 128 x 43
+     - 1R1W
+     - 1
 
 RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
 model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
 with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
-The Murphi models fixed three cache rules that the plan left open.
+The Murphi models fixed three cache rules.
 Invalidate-all clears every valid bit and marks every pending way as
 cancelled, and a fill into a cancelled way leaves its line invalid, so no
 epoch travels with a fill. A lookup enters the tag read only when no lookup of
