@@ -603,6 +603,21 @@ latency profile).
      - 900 bags of an RTL run dumped and checked against float64 with the
        bound above by ``check_pooling.py --rtl``.
      -
+   * - ``range_behind_error`` and its ``fast``, ``short`` and ``same``
+       runs, ``scatter_range_behind_error`` and its ``short`` run
+     - Jobs that stop at a decreasing offset, an oversized bag, or an error
+       response on an offset, index or weight beat, under both rules and both
+       index widths, with more out-of-range indices past the stop. In one
+       case a run of out-of-range indices ends where the job stops (8 to 20
+       under the zero rule, one or two under the abort rule). In the other,
+       gather only, a job logs such a run (16 to 28 indices, in a row or every
+       other one, or one under the abort rule) while the job posted with it
+       stops early, its stopping array held back by 0 to 120 cycles. A job's
+       code 1 entries must be the model's in index order, all of them for a
+       job that is not aborted, and none may name an index read past the
+       stop. The ``same`` run has the first case only, as have the
+       scatter-add runs, because a scatter-add job runs alone.
+     -
 
 The data-cycle fraction of a port is the number of cycles with ``rvalid`` and
 ``rready`` high divided by the cycles from its first AR handshake to its last

@@ -452,6 +452,7 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
   }
 
   const uint32_t write_errors = static_cast<uint32_t>(p.write_error_ranges.size());
+  p.log_possible = logs;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
     if (write_errors) p.statuses.insert(kStatusWriteError);
@@ -738,6 +739,7 @@ void Model::predict_scatter(JobPrediction& p) const {
     }
   }
   for (const LogBound& bound : p.log_bounded) p.log_optional_codes.insert(bound.entry.code);
+  p.log_possible = logs;
 
   p.bags_written_min = p.bags_written_max = d.bags;
   if (!abort_causes.empty()) {

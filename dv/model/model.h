@@ -246,6 +246,8 @@ struct JobPrediction {
   std::set<uint32_t> log_optional_codes;
   std::vector<std::pair<uint64_t, uint64_t>> write_error_ranges;
   std::vector<LogBound> log_bounded;
+  // every entry of the job's own events up to where it stops, in index order, whether or not it is aborted
+  std::vector<LogEntry> log_possible;
 
   ScatterPrediction scatter;
 

@@ -962,6 +962,7 @@ void Env::check_all(bool check_log_contents) {
     const LogContents log = drain_log();
     log_entries_seen_ = log.entries.size();
     check_log(log);
+    last_log = log;
   }
   check_irq_and_clear(check_log_contents);
   check_idle_registers();

@@ -184,6 +184,8 @@ class Env {
   // checks
   void check_all(bool check_log_contents = true);
   LogContents drain_log();
+  // the log that the last check_all drained
+  LogContents last_log;
   void check_log(const LogContents& log);
   void check_row_error_source(const mk::LogEntry& entry) const;
   void check_irq_and_clear(bool check_log_bit);
