@@ -618,6 +618,36 @@ latency profile).
        stop. The ``same`` run has the first case only, as have the
        scatter-add runs, because a scatter-add job runs alone.
      -
+   * - ``burst_error_middle`` and its ``short`` run
+     - SLVERR or DECERR on the first, a middle or the last beat of FP32
+       dimension 1,024 rows, on a middle beat of BF16 rows and on either beat
+       of INT8 and INT4 tails that span two beats, under both rules, with
+       repeats of the failing rows and good rows around them, with the cache
+       off and on.
+     -
+   * - ``abort_beat_reuse`` and its ``zero`` run
+     - Ten aborts of a job of uncached FP16 dimension 512 rows, each at more
+       row reads in flight, with jobs of cached rows, repeats and INT8 rows
+       that share beats right behind it.
+     -
+   * - ``beat_stress_1`` to ``beat_stress_6``
+     - Random traffic on both ports with the cache on, in twelve batches of
+       two to four jobs: cached rows, repeats, quantized tails across two
+       beats, error responses on single beats inside bursts and, in about
+       half the batches, an abort while rows are in flight. The memory latency
+       (0 up to at most 24 cycles), the ``rvalid`` and ``arready`` rates and
+       the interleaving are drawn from the seed. The run must have hits and
+       coalesced rows.
+     -
+   * - ``dr3_tails_zero``, ``cache_miss_error_zero``,
+       ``follower_failed_leader_zero``, ``abort_leader_followers_fast``,
+       ``random_errors_cache_zero``, ``random_errors_cache_fast``,
+       ``scatter_random_zero``, ``scatter_random_errors_zero``
+     - The same tests with no memory latency, or 0 to 4 cycles, so that R
+       beats and hit data meet at each beat buffer's write port back to back.
+       The random ones run with row errors, and the gather ones with the cache
+       on and few rows a table.
+     -
 
 The data-cycle fraction of a port is the number of cycles with ``rvalid`` and
 ``rready`` high divided by the cycles from its first AR handshake to its last
