@@ -44,11 +44,11 @@ void report_counts(Env& env, const char* name) {
          (unsigned long long)env.h.row[0].held_cycles, (unsigned long long)env.h.row[1].held_cycles);
 }
 
-// SLVERR or DECERR on one beat of a row's burst, the other beats good: the first, a middle and the last
-// beat of FP32 dimension 1,024 rows, a middle beat of BF16 rows, and either beat of a quantized tail
-// that spans two beats. Each failing row is read by a zero-rule and an abort-rule job, once more as a
-// follower, and between good rows that share its bursts' neighbours. It runs with the cache off, where
-// a row is one burst, and on, where the missed beats come in bursts of at most 16.
+// SLVERR or DECERR on one beat of a row, the other beats good: the first, a middle and the last beat
+// of FP32 dimension 1,024 rows, a middle beat of BF16 rows, and either beat of a quantized tail that
+// spans two beats. Each failing row sits between good rows and comes again right after itself, under
+// both rules, with a job of good rows beside it. The cache is off, so that a row is one burst, and then
+// on, so that its missed beats come in bursts of at most 16.
 void test_burst_error_middle(Env& env) {
   env.h.set_knobs(knobs_for(env.h.options.get("latency", "zero")));
   start(env);

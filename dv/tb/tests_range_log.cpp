@@ -82,7 +82,8 @@ size_t check_range_entries(Env& env, uint32_t seq, bool index64, const char* wha
     const size_t from = next;
     while (next < expected.size() && expected[next] != entry.detail) next++;
     if (next == expected.size()) {
-      const bool earlier = std::find(expected.begin(), expected.begin() + from, entry.detail) != expected.begin() + from;
+      const auto passed = expected.begin() + from;
+      const bool earlier = std::find(expected.begin(), passed, entry.detail) != passed;
       fail(format("%s: job %u logged index 0x%llx %s", what, seq, (unsigned long long)entry.detail,
                   earlier ? "out of index order or twice" : "that the model does not predict"));
     }
@@ -246,8 +247,8 @@ void range_ahead_of_stop(Env& env, const Table& table, Stop stop, bool abort_rul
     write_index(env, first_job, start + k * step, early_index(table, spec.index64, start + k * step));
 
   const uint32_t second_bags = static_cast<uint32_t>(env.h.rng.range(6, 10));
-  StopJob second = build_stop_job(env, table, stop, env.h.rng.chance(50), false, static_cast<uint32_t>(env.h.rng.range(1, 2)),
-                                  second_bags);
+  const uint32_t second_bad_bag = static_cast<uint32_t>(env.h.rng.range(1, 2));
+  StopJob second = build_stop_job(env, table, stop, env.h.rng.chance(50), false, second_bad_bag, second_bags);
   DelayRange delay;
   delay.base = second.stream_base;
   delay.size = second.stream_bytes;
@@ -265,8 +266,8 @@ void range_ahead_of_stop(Env& env, const Table& table, Stop stop, bool abort_rul
   printf("%s: job %u %s rule, %llu indices out of range from position %llu %s, %zu logged, job %u %s held %u "
          "cycles, status %s\n",
          name, seq, abort_rule ? "abort" : "zero", (unsigned long long)run, (unsigned long long)start,
-         step == 1 ? "in a row" : "every other one", logged, stopped,
-         stop_name(stop), delay.cycles, mk::status_name(env.record(stopped).code()));
+         step == 1 ? "in a row" : "every other one", logged, stopped, stop_name(stop), delay.cycles,
+         mk::status_name(env.record(stopped).code()));
   clear_stop(env);
 }
 
