@@ -1083,8 +1083,8 @@ flags (``action_valid``, ``gradient_sent``, ``header_valid``,
 continuous assignments, so each of their decisions is a cover point.
 
 The table gives the tests that hit each point in the run measured below. A
-count in parentheses is the number of the 43 tests of
-``dv/tb/tests_scatter.txt`` that hit it.
+count in parentheses is the number of the 43 tests that
+``dv/tb/tests_scatter.txt`` held in that run (it now holds 51) that hit it.
 
 .. list-table::
    :header-rows: 1
@@ -1358,6 +1358,9 @@ write before it closes.
 One branch was missed in that run, where an out-of-range index waits because
 an array or offset error log entry is pending in the same cycle. It now lies in
 the range unit that the former and the scatter-add path share.
+``range_behind_error`` reaches it, with the pending entry from the job posted
+behind the one whose index is out of range. No case with the job's own entry
+reaches it, and a scatter-add job never has a running job behind it.
 
 A full ``make test`` (the clean-clone ``.ci/run`` of the design with every test
 above) reached 206 of 206 cover points, 3,518 of 3,522 source lines and 1,461
@@ -1844,7 +1847,7 @@ saturates only after 2^32 flagged rows, functions that Verilator evaluates at
 elaboration, and case items that return from inside a function, which
 Verilator 5.052 does not count.
 
-Verilator places coverage points on procedural code only, so about 2,800 lines
+Verilator places coverage points on procedural code only, so about 3,500 lines
 of the design carry a point. Its state-machine coverage finds no state machine
 behind a synchronous reset, so state machines are checked through their case
 statements instead.
@@ -1853,7 +1856,7 @@ Power
 -----
 
 Clock gating and memory enables are checked by bound checkers in every
-top-level test and by four unit testbenches, all run by ``make test``. The
+top-level test and by five unit testbenches, all run by ``make test``. The
 idle-power ratio comes from ``make power``, which is outside CI.
 
 .. list-table::

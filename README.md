@@ -7,8 +7,9 @@ reduces each bag in exact FP32 arithmetic and writes the pooled vectors and a
 completion record over a 256-bit AXI4 manager. Scatter-add jobs run the same
 arrays backwards for training: each bag's gradient is scaled and added into
 every table row the bag names, and the rows are written back in place over
-write channels of the two row managers, atomic per row. Results are bit-exact
-against the specification and do not depend on memory timing.
+write channels of the two row managers, atomic per row. `make test` compares
+every result bit for bit with the reference model, and results do not depend
+on memory timing.
 
 The `ID` register reads 0x4D4B0100, whose `VERSION_MAJOR` and `VERSION_MINOR`
 fields give 1.0. Scatter-add is built, passes its tests and has its proof,
@@ -275,7 +276,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
-| Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. No testbench reaches an out-of-range index in the same cycle as a pending array or offset error log entry (`mk_index_streamer_scatter.sv` and the gather former's copy of that branch). |
+| Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
 | CI time | A clean-clone `.ci/run` took 2,468 s (41 minutes) on 8 cores while a 41-minute `make power` and three other builds ran beside it, over the customer's 30-minute aim. It now holds 280 tests and checks, 36 proof tasks and 69 mutant rows. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, and the mutants rebuild their testbenches. The run on a quiet machine was not measured. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
