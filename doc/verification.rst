@@ -1083,8 +1083,8 @@ flags (``action_valid``, ``gradient_sent``, ``header_valid``,
 continuous assignments, so each of their decisions is a cover point.
 
 The table gives the tests that hit each point in the run measured below. A
-count in parentheses is the number of the 43 tests that
-``dv/tb/tests_scatter.txt`` held in that run (it now holds 51) that hit it.
+count in parentheses is how many of the 43 tests then in
+``dv/tb/tests_scatter.txt`` (it now holds 51) hit it.
 
 .. list-table::
    :header-rows: 1
