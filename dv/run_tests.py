@@ -32,6 +32,7 @@ TOGGLE_UNITS = {"clock_gate", "ctl_axi", "index_streamer", "job_engine", "out_wr
 # the setup code runs once
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 RUNTIME_TOP = "runtime_stub"
+TIMES = ROOT / "dv" / "times.txt"
 JOBSERVER = re.compile(r"--jobserver-auth=fifo:(\S+)")
 
 
@@ -108,9 +109,12 @@ class Build:
         self.log = log
         self.after = list(after)
         self.error = None
+        self.seconds = 0.0
+        self.started = 0.0
         self.finished = False
 
     def run(self, env):
+        start = time.monotonic()
         self.log.parent.mkdir(parents=True, exist_ok=True)
         try:
             with open(self.log, "w") as log:
@@ -127,6 +131,7 @@ class Build:
                         break
         except (OSError, subprocess.CalledProcessError) as error:
             self.error = f"build failed: {error}"
+        self.seconds = time.monotonic() - start
 
     def skip(self, reason):
         self.error = reason
@@ -145,6 +150,7 @@ class Test:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.started = 0.0
         self.finished = False
 
     def run(self, env, timeout, log_dir):
@@ -379,11 +385,54 @@ def selected(test, patterns):
     return any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns for name in names)
 
 
+def job_name(job):
+    return f"build {job.name}" if isinstance(job, Build) else job.name
+
+
+def read_times(path):
+    times = {}
+    for line in read_lines(path):
+        name, _, seconds = line.rpartition(" ")
+        times[name] = float(seconds)
+    return times
+
+
+def schedule(jobs, width):
+    """Jobs ordered by the expected time from their start to the end of the jobs that wait for
+    them, where those jobs count as spread over every slot when that is longer."""
+    expected = read_times(TIMES)
+
+    # a proof task missing from the table is taken as long, so that it never starts last
+    def seconds(job):
+        if job_name(job) in expected:
+            return expected[job_name(job)]
+        if isinstance(job, Build):
+            return 60.0
+        return 300.0 if job.groups[0] == "formal" else 5.0
+
+    held = {job: [] for job in jobs}
+    for job in jobs:
+        for other in job.after:
+            if other in held:
+                held[other].append(job)
+    chain = {}
+
+    def length(job):
+        if job not in chain:
+            later = held[job]
+            chain[job] = seconds(job) + max([length(other) for other in later]
+                                            + [sum(seconds(other) for other in later) / width])
+        return chain[job]
+
+    return sorted(jobs, key=length, reverse=True)
+
+
 def run_jobs(jobs, slots, timeout, log_dir, report):
     """Start jobs in list order once what they wait for has finished, one slot each."""
     waiting = list(jobs)
     done = queue.Queue()
     running = 0
+    begin = time.monotonic()
     wake_read, wake_write = os.pipe()
 
     def work(job, token):
@@ -416,6 +465,7 @@ def run_jobs(jobs, slots, timeout, log_dir, report):
                     break
                 waiting.remove(job)
                 running += 1
+                job.started = time.monotonic() - begin
                 threading.Thread(target=work, args=(job, token), daemon=True).start()
 
             if waiting and not running and not starved:
@@ -465,7 +515,6 @@ def main():
     builds, tests = unit_tests(build_dir, runtime, runtime_job, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
     simulations = tests + harness
-    # the proof's tasks are the longest single jobs, so they go first
     tests = [test for test in formal_tests(build_dir) + simulations + check_tests(build_dir)
              if selected(test, patterns)]
     if args.coverage:
@@ -486,7 +535,6 @@ def main():
         (folder / "runs.txt").write_text("".join(
             f"{test.name} {test.coverage.name}\n" for test in tests if test.coverage is not None))
 
-    # the harness build is the longest job, so it starts first, and builds go ahead of tests
     needed = set()
     pending = [job for test in tests for job in test.after]
     while pending:
@@ -501,13 +549,17 @@ def main():
 
     def report(job):
         if isinstance(job, Build):
+            if not job.error:
+                print(f"BUILT {job.name:32} {job.seconds:7.1f} s from {job.started:.0f} s",
+                      flush=True)
             return
         test = job
         listed = known.keys() & {test.name, *test.groups}
         if test.status == "PASS":
             counts["passed"] += 1
             note = " (listed as a known failure)" if listed else ""
-            print(f"PASS  {test.name:32} {test.seconds:7.1f} s{note}", flush=True)
+            print(f"PASS  {test.name:32} {test.seconds:7.1f} s from {test.started:.0f} s{note}",
+                  flush=True)
         elif listed:
             counts["expected"] += 1
             reason = next(known[name] for name in (test.name, *test.groups) if name in known)
@@ -516,11 +568,15 @@ def main():
             counts["failed"] += 1
             print(f"FAIL  {test.name:32} {test.detail}", flush=True)
 
+    # the longest chains start first, and the times of this run are left for the next table
     slots = Slots(args.jobs)
     try:
-        run_jobs(builds + tests, slots, args.timeout, log_dir, report)
+        run_jobs(schedule(builds + tests, args.jobs), slots, args.timeout, log_dir, report)
     finally:
         slots.close()
+    timed = sorted((job for job in builds + tests if job.seconds), key=lambda job: -job.seconds)
+    (build_dir / "times.txt").write_text(
+        "".join(f"{job_name(job)} {job.seconds:.0f}\n" for job in timed))
 
     if counts["expected"]:
         print(f"{counts['expected']} known failures")
