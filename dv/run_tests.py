@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import functools
+import hashlib
 import os
 import pathlib
 import queue
@@ -258,7 +260,95 @@ def reuse_runtime(obj, top, runtime):
     return step
 
 
-def unit_tests(build_dir, runtime, runtime_job, coverage=False):
+@functools.cache
+def tool_versions():
+    return "".join(subprocess.run(command, capture_output=True, text=True).stdout
+                   for command in (["c++", "--version"], ["verilator", "--version"]))
+
+
+def copy_file(source, target):
+    # a fresh copy, so that make sees it as newer than the sources, and a rename, so that a
+    # build beside this one never reads half a file
+    temporary = target.with_name(f".{target.name}.{os.getpid()}.{threading.get_ident()}")
+    shutil.copyfile(source, temporary)
+    os.replace(temporary, target)
+
+
+class SharedObjects:
+    """Precompiled headers and objects of a bench, kept under a digest of everything that goes
+    into them, so that a bench verilated to the same code elsewhere copies them in."""
+
+    def __init__(self, obj, top, store):
+        self.obj = obj
+        self.top = top
+        self.store = store
+        self.keys = {}
+        self.copied = set()
+
+    def commands(self, env):
+        query = ("--eval=shared-targets: ; "
+                 "@echo $(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch $(VK_OBJS)")
+        names = subprocess.run(make_command(self.obj, self.top, query, "shared-targets"), env=env,
+                               capture_output=True, text=True, check=True).stdout.split()
+        dry = subprocess.run(make_command(self.obj, self.top, "-n", "-B", *names), env=env,
+                             capture_output=True, text=True, check=True).stdout
+        commands = {}
+        for line in dry.splitlines():
+            words = shlex.split(line)
+            if "-o" in words:
+                commands[words[words.index("-o") + 1]] = line
+            elif "-c" in words:
+                commands[pathlib.Path(words[-1]).with_suffix(".o").name] = line
+        return {name: commands[name] for name in names if name in commands}
+
+    def restore(self, log, env):
+        commands = self.commands(env)
+
+        # every generated header and the header compiles go into every key
+        context = hashlib.sha256(tool_versions().encode())
+        for header in sorted(self.obj.glob("*.h")):
+            context.update(header.name.encode() + b"\0" + header.read_bytes())
+        for name in sorted(commands):
+            if name.endswith(".gch"):
+                context.update(commands[name].encode())
+
+        for name, command in commands.items():
+            if name.endswith(".gch"):
+                source = self.obj / name.rsplit(".", 2)[0]
+            else:
+                source = self.obj / (pathlib.Path(name).stem + ".cpp")
+            if source.exists():
+                digest = hashlib.sha256(context.digest() + command.encode() + source.read_bytes())
+                self.keys[name] = digest.hexdigest()
+
+        # an object is only of use with the precompiled headers it was compiled against, and
+        # these are copied first, so that make finds every object newer than them
+        headers = [name for name in self.keys if name.endswith(".gch")]
+        if not headers or not all((self.store / self.keys[name]).exists() for name in headers):
+            return
+        for name in sorted(self.keys, key=lambda name: not name.endswith(".gch")):
+            stored = self.store / self.keys[name]
+            if not stored.exists():
+                continue
+            copy_file(stored, self.obj / name)
+            if stored.with_suffix(".d").exists():
+                copy_file(stored.with_suffix(".d"), self.obj / (name.rsplit(".", 1)[0] + ".d"))
+            self.copied.add(name)
+        log.write(f"copied {len(self.copied)} of {len(self.keys)} objects from {self.store}\n")
+
+    def save(self, log, env):
+        self.store.mkdir(parents=True, exist_ok=True)
+        for name, key in self.keys.items():
+            stored = self.store / key
+            if name in self.copied or stored.exists() or not (self.obj / name).exists():
+                continue
+            dependencies = self.obj / (name.rsplit(".", 1)[0] + ".d")
+            if dependencies.exists():
+                copy_file(dependencies, stored.with_suffix(".d"))
+            copy_file(self.obj / name, stored)
+
+
+def unit_tests(build_dir, runtime, runtime_job, store=None, coverage=False):
     builds, tests = [], []
     for unit_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         unit = unit_dir.name
@@ -297,6 +387,9 @@ def unit_tests(build_dir, runtime, runtime_job, coverage=False):
                 ROOT,
             )], out / f"{variant}.verilate.log")
             steps = [(reuse_runtime(obj, top, runtime), None), (make_command(obj, top), ROOT)]
+            if store is not None:
+                shared = SharedObjects(obj, top, store)
+                steps = steps[:1] + [(shared.restore, None)] + steps[1:] + [(shared.save, None)]
             build = Build(variant, steps, out / f"{variant}.build.log",
                           [verilate] + ([runtime_job] if runtime_job else []))
             builds += [verilate, build]
@@ -496,7 +589,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--runtime", default="",
-                        help="folder of runtime objects already built by another run")
+                        help="folder of runtime objects already built by another run, which "
+                        "also keeps the unit testbench objects of every run given the folder")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage, write a data file per run and add the check "
                         "named coverage, which runs when no test is named or when it is named")
@@ -507,12 +601,17 @@ def main():
     patterns = args.tests.replace(",", " ").split()
     known = known_failures()
 
+    # The mutant copies name one runtime folder, and a copy's bench differs from the others
+    # only in the objects that hold the mutated line, so the rest are shared through it.
     runtime_job = None
+    store = None
     runtime = pathlib.Path(args.runtime).resolve() if args.runtime else None
     if runtime is None:
         runtime = build_dir / "runtime"
         runtime_job = runtime_build(runtime, args.coverage)
-    builds, tests = unit_tests(build_dir, runtime, runtime_job, args.coverage)
+    else:
+        store = runtime / "objects"
+    builds, tests = unit_tests(build_dir, runtime, runtime_job, store, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
     simulations = tests + harness
     tests = [test for test in formal_tests(build_dir) + simulations + check_tests(build_dir)
