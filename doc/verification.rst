@@ -1881,6 +1881,42 @@ the falling edge of the last reset cycle and of each of the 32 cycles after
 it, and a single X bit fails the check. A build or run that fails, runs out
 of memory or passes its time limit fails the check.
 
+Run time
+--------
+
+``make ci`` runs ``lint``, ``elab``, ``model``, ``test`` and ``mutants`` in one
+make with ``JOBS`` processes. The test runner (``dv/run_tests.py``) and the
+mutant runner take their processes from the jobserver of that make, and so do
+the compiles of the Verilator builds below them.
+
+The test runner starts the job with the longest expected chain first. A job's
+chain is its own expected time plus the longer of the longest chain among the
+jobs that wait for it and the total expected time of those jobs divided by
+``JOBS``. The top-level harness build therefore starts first, then the longest
+proof tasks and unit testbench builds, and the short runs fill the slots at
+the end. The expected times are read from ``dv/times.txt``, which gives the
+seconds of each long entry and of each build (``build`` and the build's name)
+in an earlier run. A build that is not listed counts as 60 seconds, a proof
+task as 300 seconds, so that a new task never starts last, and any other entry
+as 5 seconds. Every run writes its own times to ``BUILD/times.txt`` in the
+same form, from which the table is refreshed when the suite changes. The
+runner prints each build (``BUILT``) and each entry with its time and the
+second of the run at which it started.
+
+A mutant's copy of a unit testbench differs from the unmutated one only in the
+few generated C++ files that hold the mutated line. Runs of ``dv/run_tests.py``
+that are given the same ``--runtime`` folder, as every mutant copy is, keep the
+precompiled headers and objects of their unit testbenches in ``objects`` under
+that folder. Each file is named by a SHA-256 digest of the compiler and
+Verilator versions, every generated header, its compile command and its source,
+and a build whose digests match copies it in and compiles only the rest. M02
+thus copied 30 of the 32 objects of the index streamer's testbench, and its
+build took 4 seconds at two jobs instead of 119. Objects are copied only
+together with both precompiled headers, because make rebuilds every object that
+is older than its precompiled header. The folder takes about 170 MB for each
+testbench. The top-level harness of a copy is built whole, because no run
+leaves an unmutated harness without coverage to share.
+
 Not covered yet
 ---------------
 
