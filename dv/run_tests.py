@@ -41,8 +41,12 @@ JOBSERVER = re.compile(r"--jobserver-auth=fifo:(\S+)")
 class Slots:
     """Process slots taken from a make jobserver, the calling make's or one of our own."""
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, ordered=False):
         self.lock = threading.Lock()
+        self.ordered = ordered
+        self.turn = threading.Condition()
+        self.tickets = 0
+        self.serving = 0
         self.implicit = True
         self.folder = None
         self.fd = None
@@ -84,12 +88,29 @@ class Slots:
                 return None
             return token or None
 
-    def acquire(self):
+    def wait(self):
         while True:
             token = self.try_acquire()
             if token is not None:
                 return token
             select.select([self.fd], [], [], 0.1)
+
+    def acquire(self):
+        if not self.ordered:
+            return self.wait()
+
+        # waiting threads are served in the order they asked
+        with self.turn:
+            ticket = self.tickets
+            self.tickets += 1
+            while self.serving != ticket:
+                self.turn.wait()
+        try:
+            return self.wait()
+        finally:
+            with self.turn:
+                self.serving += 1
+                self.turn.notify_all()
 
     def release(self, token):
         with self.lock:
