@@ -1899,7 +1899,8 @@ seconds of each long entry and of each build (``build`` and the build's name)
 in an earlier run. A build that is not listed counts as 60 seconds, a proof
 task as 300 seconds, so that a new task never starts last, and any other entry
 as 5 seconds. Every run writes its own times to ``BUILD/times.txt`` in the
-same form, from which the table is refreshed when the suite changes. The
+same form. The table is refreshed from a run in an empty build folder (as in
+``.ci/run``), because a build that was up to date takes no time. The
 runner prints each build (``BUILT``) and each entry with its time and the
 second of the run at which it started.
 
