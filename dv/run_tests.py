@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import functools
+import hashlib
 import os
 import pathlib
 import queue
@@ -32,14 +34,19 @@ TOGGLE_UNITS = {"clock_gate", "ctl_axi", "index_streamer", "job_engine", "out_wr
 # the setup code runs once
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 RUNTIME_TOP = "runtime_stub"
+TIMES = ROOT / "dv" / "times.txt"
 JOBSERVER = re.compile(r"--jobserver-auth=fifo:(\S+)")
 
 
 class Slots:
     """Process slots taken from a make jobserver, the calling make's or one of our own."""
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, ordered=False):
         self.lock = threading.Lock()
+        self.ordered = ordered
+        self.turn = threading.Condition()
+        self.tickets = 0
+        self.serving = 0
         self.implicit = True
         self.folder = None
         self.fd = None
@@ -81,12 +88,29 @@ class Slots:
                 return None
             return token or None
 
-    def acquire(self):
+    def wait(self):
         while True:
             token = self.try_acquire()
             if token is not None:
                 return token
             select.select([self.fd], [], [], 0.1)
+
+    def acquire(self):
+        if not self.ordered:
+            return self.wait()
+
+        # waiting threads are served in the order they asked
+        with self.turn:
+            ticket = self.tickets
+            self.tickets += 1
+            while self.serving != ticket:
+                self.turn.wait()
+        try:
+            return self.wait()
+        finally:
+            with self.turn:
+                self.serving += 1
+                self.turn.notify_all()
 
     def release(self, token):
         with self.lock:
@@ -108,9 +132,12 @@ class Build:
         self.log = log
         self.after = list(after)
         self.error = None
+        self.seconds = 0.0
+        self.started = 0.0
         self.finished = False
 
     def run(self, env):
+        start = time.monotonic()
         self.log.parent.mkdir(parents=True, exist_ok=True)
         try:
             with open(self.log, "w") as log:
@@ -127,6 +154,7 @@ class Build:
                         break
         except (OSError, subprocess.CalledProcessError) as error:
             self.error = f"build failed: {error}"
+        self.seconds = time.monotonic() - start
 
     def skip(self, reason):
         self.error = reason
@@ -145,6 +173,7 @@ class Test:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.started = 0.0
         self.finished = False
 
     def run(self, env, timeout, log_dir):
@@ -252,7 +281,95 @@ def reuse_runtime(obj, top, runtime):
     return step
 
 
-def unit_tests(build_dir, runtime, runtime_job, coverage=False):
+@functools.cache
+def tool_versions():
+    return "".join(subprocess.run(command, capture_output=True, text=True).stdout
+                   for command in (["c++", "--version"], ["verilator", "--version"]))
+
+
+def copy_file(source, target):
+    # a fresh copy, so that make sees it as newer than the sources, and a rename, so that a
+    # build beside this one never reads half a file
+    temporary = target.with_name(f".{target.name}.{os.getpid()}.{threading.get_ident()}")
+    shutil.copyfile(source, temporary)
+    os.replace(temporary, target)
+
+
+class SharedObjects:
+    """Precompiled headers and objects of a bench, kept under a digest of everything that goes
+    into them, so that a bench verilated to the same code elsewhere copies them in."""
+
+    def __init__(self, obj, top, store):
+        self.obj = obj
+        self.top = top
+        self.store = store
+        self.keys = {}
+        self.copied = set()
+
+    def commands(self, env):
+        query = ("--eval=shared-targets: ; "
+                 "@echo $(VK_PCH_H).fast.gch $(VK_PCH_H).slow.gch $(VK_OBJS)")
+        names = subprocess.run(make_command(self.obj, self.top, query, "shared-targets"), env=env,
+                               capture_output=True, text=True, check=True).stdout.split()
+        dry = subprocess.run(make_command(self.obj, self.top, "-n", "-B", *names), env=env,
+                             capture_output=True, text=True, check=True).stdout
+        commands = {}
+        for line in dry.splitlines():
+            words = shlex.split(line)
+            if "-o" in words:
+                commands[words[words.index("-o") + 1]] = line
+            elif "-c" in words:
+                commands[pathlib.Path(words[-1]).with_suffix(".o").name] = line
+        return {name: commands[name] for name in names if name in commands}
+
+    def restore(self, log, env):
+        commands = self.commands(env)
+
+        # every generated header and the header compiles go into every key
+        context = hashlib.sha256(tool_versions().encode())
+        for header in sorted(self.obj.glob("*.h")):
+            context.update(header.name.encode() + b"\0" + header.read_bytes())
+        for name in sorted(commands):
+            if name.endswith(".gch"):
+                context.update(commands[name].encode())
+
+        for name, command in commands.items():
+            if name.endswith(".gch"):
+                source = self.obj / name.rsplit(".", 2)[0]
+            else:
+                source = self.obj / (pathlib.Path(name).stem + ".cpp")
+            if source.exists():
+                digest = hashlib.sha256(context.digest() + command.encode() + source.read_bytes())
+                self.keys[name] = digest.hexdigest()
+
+        # an object is only of use with the precompiled headers it was compiled against, and
+        # these are copied first, so that make finds every object newer than them
+        headers = [name for name in self.keys if name.endswith(".gch")]
+        if not headers or not all((self.store / self.keys[name]).exists() for name in headers):
+            return
+        for name in sorted(self.keys, key=lambda name: not name.endswith(".gch")):
+            stored = self.store / self.keys[name]
+            if not stored.exists():
+                continue
+            copy_file(stored, self.obj / name)
+            if stored.with_suffix(".d").exists():
+                copy_file(stored.with_suffix(".d"), self.obj / (name.rsplit(".", 1)[0] + ".d"))
+            self.copied.add(name)
+        log.write(f"copied {len(self.copied)} of {len(self.keys)} objects from {self.store}\n")
+
+    def save(self, log, env):
+        self.store.mkdir(parents=True, exist_ok=True)
+        for name, key in self.keys.items():
+            stored = self.store / key
+            if name in self.copied or stored.exists() or not (self.obj / name).exists():
+                continue
+            dependencies = self.obj / (name.rsplit(".", 1)[0] + ".d")
+            if dependencies.exists():
+                copy_file(dependencies, stored.with_suffix(".d"))
+            copy_file(self.obj / name, stored)
+
+
+def unit_tests(build_dir, runtime, runtime_job, store=None, coverage=False):
     builds, tests = [], []
     for unit_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         unit = unit_dir.name
@@ -291,6 +408,9 @@ def unit_tests(build_dir, runtime, runtime_job, coverage=False):
                 ROOT,
             )], out / f"{variant}.verilate.log")
             steps = [(reuse_runtime(obj, top, runtime), None), (make_command(obj, top), ROOT)]
+            if store is not None:
+                shared = SharedObjects(obj, top, store)
+                steps = steps[:1] + [(shared.restore, None)] + steps[1:] + [(shared.save, None)]
             build = Build(variant, steps, out / f"{variant}.build.log",
                           [verilate] + ([runtime_job] if runtime_job else []))
             builds += [verilate, build]
@@ -379,11 +499,54 @@ def selected(test, patterns):
     return any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns for name in names)
 
 
+def job_name(job):
+    return f"build {job.name}" if isinstance(job, Build) else job.name
+
+
+def read_times(path):
+    times = {}
+    for line in read_lines(path):
+        name, _, seconds = line.rpartition(" ")
+        times[name] = float(seconds)
+    return times
+
+
+def schedule(jobs, width):
+    """Jobs ordered by the expected time from their start to the end of the jobs that wait for
+    them, where those jobs count as spread over every slot when that is longer."""
+    expected = read_times(TIMES)
+
+    # a proof task missing from the table is taken as long, so that it never starts last
+    def seconds(job):
+        if job_name(job) in expected:
+            return expected[job_name(job)]
+        if isinstance(job, Build):
+            return 60.0
+        return 300.0 if job.groups[0] == "formal" else 5.0
+
+    held = {job: [] for job in jobs}
+    for job in jobs:
+        for other in job.after:
+            if other in held:
+                held[other].append(job)
+    chain = {}
+
+    def length(job):
+        if job not in chain:
+            later = held[job]
+            chain[job] = seconds(job) + max([length(other) for other in later]
+                                            + [sum(seconds(other) for other in later) / width])
+        return chain[job]
+
+    return sorted(jobs, key=length, reverse=True)
+
+
 def run_jobs(jobs, slots, timeout, log_dir, report):
     """Start jobs in list order once what they wait for has finished, one slot each."""
     waiting = list(jobs)
     done = queue.Queue()
     running = 0
+    begin = time.monotonic()
     wake_read, wake_write = os.pipe()
 
     def work(job, token):
@@ -416,6 +579,7 @@ def run_jobs(jobs, slots, timeout, log_dir, report):
                     break
                 waiting.remove(job)
                 running += 1
+                job.started = time.monotonic() - begin
                 threading.Thread(target=work, args=(job, token), daemon=True).start()
 
             if waiting and not running and not starved:
@@ -446,7 +610,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--runtime", default="",
-                        help="folder of runtime objects already built by another run")
+                        help="folder of runtime objects already built by another run, which "
+                        "also keeps the unit testbench objects of every run given the folder")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage, write a data file per run and add the check "
                         "named coverage, which runs when no test is named or when it is named")
@@ -457,15 +622,19 @@ def main():
     patterns = args.tests.replace(",", " ").split()
     known = known_failures()
 
+    # The mutant copies name one runtime folder, and a copy's bench differs from the others
+    # only in the objects that hold the mutated line, so the rest are shared through it.
     runtime_job = None
+    store = None
     runtime = pathlib.Path(args.runtime).resolve() if args.runtime else None
     if runtime is None:
         runtime = build_dir / "runtime"
         runtime_job = runtime_build(runtime, args.coverage)
-    builds, tests = unit_tests(build_dir, runtime, runtime_job, args.coverage)
+    else:
+        store = runtime / "objects"
+    builds, tests = unit_tests(build_dir, runtime, runtime_job, store, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
     simulations = tests + harness
-    # the proof's tasks are the longest single jobs, so they go first
     tests = [test for test in formal_tests(build_dir) + simulations + check_tests(build_dir)
              if selected(test, patterns)]
     if args.coverage:
@@ -486,7 +655,6 @@ def main():
         (folder / "runs.txt").write_text("".join(
             f"{test.name} {test.coverage.name}\n" for test in tests if test.coverage is not None))
 
-    # the harness build is the longest job, so it starts first, and builds go ahead of tests
     needed = set()
     pending = [job for test in tests for job in test.after]
     while pending:
@@ -501,13 +669,17 @@ def main():
 
     def report(job):
         if isinstance(job, Build):
+            if not job.error:
+                print(f"BUILT {job.name:32} {job.seconds:7.1f} s from {job.started:.0f} s",
+                      flush=True)
             return
         test = job
         listed = known.keys() & {test.name, *test.groups}
         if test.status == "PASS":
             counts["passed"] += 1
             note = " (listed as a known failure)" if listed else ""
-            print(f"PASS  {test.name:32} {test.seconds:7.1f} s{note}", flush=True)
+            print(f"PASS  {test.name:32} {test.seconds:7.1f} s from {test.started:.0f} s{note}",
+                  flush=True)
         elif listed:
             counts["expected"] += 1
             reason = next(known[name] for name in (test.name, *test.groups) if name in known)
@@ -516,11 +688,15 @@ def main():
             counts["failed"] += 1
             print(f"FAIL  {test.name:32} {test.detail}", flush=True)
 
+    # the longest chains start first, and the times of this run are left for the next table
     slots = Slots(args.jobs)
     try:
-        run_jobs(builds + tests, slots, args.timeout, log_dir, report)
+        run_jobs(schedule(builds + tests, args.jobs), slots, args.timeout, log_dir, report)
     finally:
         slots.close()
+    timed = sorted((job for job in builds + tests if job.seconds), key=lambda job: -job.seconds)
+    (build_dir / "times.txt").write_text(
+        "".join(f"{job_name(job)} {job.seconds:.0f}\n" for job in timed))
 
     if counts["expected"]:
         print(f"{counts['expected']} known failures")
