@@ -241,7 +241,10 @@ Running
 ``dv/mutants/run.py`` copies ``rtl/``, ``dv/``, ``syn/`` and the ``Makefile``
 into ``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else
 the nearest line that still holds the old text), applies the change and runs
-the row's test through ``dv/run_tests.py`` inside the copy. The variants of a
+the row's test through ``dv/run_tests.py`` inside the copy. Rows start longest
+first by the times in ``dv/times.txt``, except that the first row of each test
+goes ahead of the test's other rows, because the copies of one unit testbench
+share the compiled objects that do not depend on the mutated line. The variants of a
 unit test run one after another, each with both seeds, until one of them kills
 the mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named
 rows. Each test run has ``--timeout`` seconds, and the build of a row's test or

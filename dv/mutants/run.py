@@ -13,7 +13,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import Slots, runtime_build  # noqa: E402
+from run_tests import TIMES, Slots, read_times, runtime_build  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -367,9 +367,19 @@ def main():
             continue
         queue.append(row)
 
-    # every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
-    # objects built once for all of them
-    slots = Slots(args.jobs)
+    # The longest rows start first, except that the first row of each test goes ahead of the
+    # test's other rows, so that they find the objects it compiled.
+    expected = read_times(TIMES)
+    queue.sort(key=lambda row: -expected.get(row["id"], 60.0))
+    firsts = {}
+    for row in queue:
+        if not row["status"].startswith("equivalent"):
+            firsts.setdefault(row["test"], row["id"])
+    queue.sort(key=lambda row: firsts.get(row["test"], row["id"]) != row["id"])
+
+    # every mutant in its own copy, each holding one slot of the jobs in queue order, and the
+    # Verilator runtime objects built once for all of them
+    slots = Slots(args.jobs, ordered=True)
     runtime = runtime_build(build / "mutants" / "runtime")
 
     def run_row(row):
