@@ -58,11 +58,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # layout
 export POST_FINAL_REPORT_TCL = $(MK_ROOT)/syn/corners.tcl
-export CORE_UTILIZATION ?= $(if $(MK_UTILIZATION_$(UNIT)),$(MK_UTILIZATION_$(UNIT)),40)
+export DIE_AREA ?= $(MK_DIE_AREA_$(UNIT))
+export CORE_AREA ?= $(MK_CORE_AREA_$(UNIT))
+export CORE_UTILIZATION ?= $(if $(MK_CORE_AREA_$(UNIT)),,40)
 
-# At 40% the cache's 168 macros and their halos cover 61% of the core, and the macro placer
-# found no legal arrangement, so the cache gets a larger core.
-MK_UTILIZATION_mk_row_cache := 25
+# The cache's core is sized from its macros rather than from a utilization, because at 40% its
+# macros and their halos covered 61% of the core and the macro placer found no legal arrangement.
+# The 152 data macros (fakeram7_64x28) take 18.63 x 10.0 um each with their halos and the 16 tag
+# macros (fakeregfile_32x46) 10.08 x 20.8 um, 31,700 um2 in all. A square of 280 um holds them as
+# 14 columns by 11 rows plus a row of tags (261 x 131 um), 40% of the core, and leaves about
+# 45,000 um2 for roughly 6,000 um2 of standard cells.
+MK_DIE_AREA_mk_row_cache := 0 0 284 284
+MK_CORE_AREA_mk_row_cache := 2 2 282 282
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
