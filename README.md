@@ -139,7 +139,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: idle stretch of `idle` 2.90 mW dynamic, steady stretch of `perf_fp16_d128` 812.8 mW; the steady stretch of `perf_scatter_fp16_d128` takes 772.8 mW, of which idle is 0.38% (no target); leakage 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
-| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below), not run for the rest | `make pnr UNIT=name` |
+| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (25 tasks), the rows group also checked from reset to a depth of 12 cycles (47 s), cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 11 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
