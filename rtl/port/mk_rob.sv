@@ -292,31 +292,47 @@ module mk_rob #(
   // beat buffer write port, round robin between r beats and hit data
   logic hit_turn;
   logic read_write;
-  logic buffer_write;
-  beat_slot_t buffer_write_slot;
-  logic [ROW_DATA_WIDTH-1:0] buffer_write_data;
-  entry_t buffer_write_entry;
-  logic buffer_tail_first;
-  logic buffer_tail_second;
-  logic [5:0] buffer_tail_shift;
+  logic hit_write;
 
   assign write_ready = !hit_valid || !hit_turn;
   assign hit_ready   = !write_valid || hit_turn;
+  assign read_write  = write_valid && write_ready;
+  assign hit_write   = hit_valid && hit_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) hit_turn <= 1'b0;
     else if (read_write) hit_turn <= 1'b1;
-    else if (hit_valid && hit_ready) hit_turn <= 1'b0;
+    else if (hit_write) hit_turn <= 1'b0;
   end
 
-  assign read_write = write_valid && write_ready;
-  assign buffer_write = read_write || hit_valid && hit_ready;
-  assign buffer_write_slot = read_write ? write_slot : hit_slot;
-  assign buffer_write_data = read_write ? write_data : hit_data;
-  assign buffer_write_entry = read_write ? write_entry : hit_entry;
-  assign buffer_tail_first = read_write ? write_tail_first : hit_tail_first;
-  assign buffer_tail_second = read_write ? write_tail_second : hit_tail_second;
-  assign buffer_tail_shift = read_write ? write_tail_shift : hit_tail_shift;
+  // write stage
+  // The chosen beat is registered before the buffers take it, because the tracker's tail and
+  // slot fields settle late and the port select fans out to every data bit. An entry counts the
+  // beat only when the stage writes it, so a release never reads a beat still held here.
+  logic buffer_write;
+  beat_slot_t buffer_write_slot;
+  logic [ROW_DATA_WIDTH-1:0] buffer_write_data;
+  entry_t buffer_write_entry;
+  logic buffer_write_error;
+  logic buffer_tail_first;
+  logic buffer_tail_second;
+  logic [5:0] buffer_tail_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) buffer_write <= 1'b0;
+    else buffer_write <= read_write || hit_write;
+  end
+
+  // the payload loads every cycle and is read only with buffer_write
+  always_ff @(posedge clk) begin
+    buffer_write_slot <= read_write ? write_slot : hit_slot;
+    buffer_write_data <= read_write ? write_data : hit_data;
+    buffer_write_entry <= read_write ? write_entry : hit_entry;
+    buffer_write_error <= read_write && write_error;
+    buffer_tail_first <= read_write ? write_tail_first : hit_tail_first;
+    buffer_tail_second <= read_write ? write_tail_second : hit_tail_second;
+    buffer_tail_shift <= read_write ? write_tail_shift : hit_tail_shift;
+  end
 
   // tail capture
   // The tail can straddle two beats, so the first beat gives the bytes from the shift up and the
@@ -363,7 +379,7 @@ module mk_rob #(
       leader_of[alloc_entry] <= leader;
     end
     if (accept && follower) youngest[leader] <= alloc_entry;
-    if (read_write && write_error) failed[write_entry] <= 1'b1;
+    if (buffer_write && buffer_write_error) failed[buffer_write_entry] <= 1'b1;
   end
 
   // release, one beat a cycle in issue order

@@ -427,7 +427,7 @@ bind mk_rob mk_rob_chk #(
     .buffer_write(buffer_write),
     .buffer_write_slot(buffer_write_slot),
     .buffer_write_entry(buffer_write_entry),
-    .hit_write(buffer_write && !(write_valid && write_ready)),
+    .hit_write(hit_write),
     .issue(issue),
     .row_start(row_start),
     .head_single(head_single),
