@@ -540,12 +540,14 @@ module formal_rob (
   assign tracker_bad = runs_bad || bursts_bad;
 
   // Unwritten beats of every entry, kept by the harness by where they wait: not yet popped from the
-  // lookup queue, in the open run, in the tracker queue and in bursts. Each count is checked against
-  // the places that hold those beats, so that no proof step follows beats across two of them.
+  // lookup queue, in the open run, in the tracker queue, in bursts and in the write stage. Each count
+  // is checked against the places that hold those beats, so that no proof step follows beats across
+  // two of them.
   beats_t lookup_beats[ENTRIES];
   beats_t run_beats[ENTRIES];
   beats_t queue_beats[ENTRIES];
   beats_t burst_beats[ENTRIES];
+  logic write_stage_beat[ENTRIES];
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -554,29 +556,34 @@ module formal_rob (
       logic   pushed_here;
       logic   formed_here;
       logic   written_here;
+      logic   staged_here;
       beats_t formed_beats;
       popped_here  = u_rob.u_lookup.result_pop && u_rob.u_lookup.result_entry == entry_t'(e);
       missed_here  = popped_here && !u_rob.u_lookup.result_head.hit;
       pushed_here  = u_rob.run_valid && u_rob.run_ready && u_rob.run_entry == entry_t'(e);
       formed_here  = u_rob.u_tracker.ar_load && u_rob.u_tracker.head.entry == entry_t'(e);
       written_here = u_rob.read_write && u_rob.write_entry == entry_t'(e);
+      staged_here  = written_here || u_rob.hit_write && u_rob.hit_entry == entry_t'(e);
       formed_beats = formed_here ? u_rob.u_tracker.burst_length : '0;
       if (!rst_n) begin
         lookup_beats[e] <= '0;
         run_beats[e] <= '0;
         queue_beats[e] <= '0;
         burst_beats[e] <= '0;
+        write_stage_beat[e] <= 1'b0;
       end else if (u_rob.accept && u_rob.alloc_entry == entry_t'(e)) begin
         lookup_beats[e] <= u_rob.lookup ? u_rob.need_beats : '0;
         run_beats[e] <= '0;
         queue_beats[e] <= u_rob.direct_push ? u_rob.need_beats : '0;
         burst_beats[e] <= '0;
+        write_stage_beat[e] <= 1'b0;
       end else begin
         lookup_beats[e] <= lookup_beats[e] - beats_t'(popped_here);
         run_beats[e] <= pushed_here ? '0 : run_beats[e] + beats_t'(missed_here);
         queue_beats[e] <= queue_beats[e] + (pushed_here ? run_beats[e] + beats_t'(missed_here) : '0) -
             formed_beats;
         burst_beats[e] <= burst_beats[e] + formed_beats - beats_t'(written_here);
+        write_stage_beat[e] <= staged_here;
       end
     end
   end
@@ -640,11 +647,16 @@ module formal_rob (
     return count;
   endfunction
 
-  // the four counts add up to the entry's remaining beats, without wrapping
-  function automatic logic [4:0] counts_wrong(entry_t e);
+  function automatic logic write_stage_side(entry_t e);
+    return u_rob.buffer_write && u_rob.buffer_write_entry == e;
+  endfunction
+
+  // the five counts add up to the entry's remaining beats, without wrapping
+  function automatic logic [5:0] counts_wrong(entry_t e);
     return {
-      9'(u_rob.remaining[e]) !=
-          9'(lookup_beats[e]) + 9'(run_beats[e]) + 9'(queue_beats[e]) + 9'(burst_beats[e]),
+      9'(u_rob.remaining[e]) != 9'(lookup_beats[e]) + 9'(run_beats[e]) + 9'(queue_beats[e]) +
+          9'(burst_beats[e]) + 9'(write_stage_beat[e]),
+      write_stage_beat[e] != write_stage_side(e),
       beat_count_t'(burst_beats[e]) != burst_side(e),
       beat_count_t'(queue_beats[e]) != queue_side(e),
       beat_count_t'(run_beats[e]) != run_side(e),
@@ -653,15 +665,15 @@ module formal_rob (
   endfunction
 
   logic remaining_bad;
-  logic [4:0] remaining_entry_bad;
+  logic [5:0] remaining_entry_bad;
 
   // totals and lookup sides of every entry, which the rows group needs
   always_comb begin
     remaining_bad = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      logic [4:0] wrong;
+      logic [5:0] wrong;
       wrong = counts_wrong(entry_t'(e));
-      if (wrong[4] || wrong[0]) remaining_bad = 1'b1;
+      if (wrong[5] || wrong[0]) remaining_bad = 1'b1;
     end
     remaining_entry_bad = counts_wrong(chosen_entry);
   end
@@ -746,19 +758,26 @@ module formal_rob (
     return twice;
   endfunction
 
+  // beat taken from a burst or a hit and not yet written
+  function automatic logic write_stage_holds(beat_slot_t s);
+    return u_rob.buffer_write && u_rob.buffer_write_slot == s;
+  endfunction
+
   // The slot property is split in five, so that each proof step follows one side of the port or
-  // one direction.
+  // one direction. The write stage is a side of its own.
   function automatic logic [4:0] pending_wrong(beat_slot_t s);
     logic [LOOKUP_HOLDERS-1:0] looked_up;
     logic [READ_HOLDERS-1:0] read;
+    logic staged;
     logic waiting;
     looked_up = lookup_holders(s);
     read = read_holders(s);
+    staged = write_stage_holds(s);
     waiting = u_rob.u_mk_rob_chk.slot_owned[s] && !u_rob.u_mk_rob_chk.slot_written[s];
     return {
-      !waiting && (looked_up != '0 || read != '0),
-      waiting && looked_up == '0 && read == '0,
-      looked_up != '0 && read != '0,
+      !waiting && (looked_up != '0 || read != '0 || staged),
+      waiting && looked_up == '0 && read == '0 && !staged,
+      looked_up != '0 && read != '0 || staged && (looked_up != '0 || read != '0),
       several(LOOKUP_HOLDERS'(read)),
       several(looked_up)
     };
@@ -782,6 +801,7 @@ module formal_rob (
   localparam holder_t HOLDER_NONE = 6'd0;
   localparam holder_t HOLDER_LOOKUP = 6'd1;
   localparam holder_t HOLDER_READ = 6'd32;
+  localparam holder_t HOLDER_WRITE_STAGE = 6'd48;
   localparam int unsigned LOOKUP_REGISTER = 16 + PLACES - 1;
   localparam int unsigned FIRST_STAGE = 16 + 8 + CACHE_LATENCY - 1;
   localparam int unsigned LAST_STAGE = 16 + 8;
@@ -835,7 +855,7 @@ module formal_rob (
       next = lookup_holder(16 + 32'(u_rob.u_lookup.result_write[2:0]));
     end
     if (holder == oldest_result && u_rob.u_lookup.result_pop) begin
-      if (u_rob.u_lookup.result_head.hit) next = HOLDER_NONE;
+      if (u_rob.u_lookup.result_head.hit) next = HOLDER_WRITE_STAGE;
       else if (u_rob.run_valid && u_rob.run_ready) next = queue_tail;
       else next = read_holder(0);
     end
@@ -847,8 +867,11 @@ module formal_rob (
       next = burst_tail;
     end
     if (holder == burst_head && u_rob.u_tracker.r_pop && s == u_rob.u_tracker.beat_slot) begin
-      next = HOLDER_NONE;
+      next = HOLDER_WRITE_STAGE;
     end
+
+    // the stage writes its beat in the next cycle
+    if (holder == HOLDER_WRITE_STAGE) next = HOLDER_NONE;
 
     // new rows
     if (u_rob.accept && 7'(alloc_offset) < u_rob.own_beats) begin
@@ -859,7 +882,7 @@ module formal_rob (
   endfunction
 
   holder_t holder;
-  logic [2:0] holder_slot_bad;
+  logic [3:0] holder_slot_bad;
 
   always_ff @(posedge clk) holder <= rst_n ? holder_after(chosen_slot, holder) : HOLDER_NONE;
 
@@ -871,6 +894,7 @@ module formal_rob (
     for (int k = 0; k < READ_HOLDERS; k++) read_expected[k] = holder == read_holder(k);
     waiting = u_rob.u_mk_rob_chk.slot_owned[chosen_slot] && !u_rob.u_mk_rob_chk.slot_written[chosen_slot];
     holder_slot_bad = {
+      write_stage_holds(chosen_slot) != (holder == HOLDER_WRITE_STAGE),
       waiting != (holder != HOLDER_NONE),
       read_holders(chosen_slot) != read_expected,
       lookup_holders(chosen_slot) != lookup_expected
@@ -880,15 +904,17 @@ module formal_rob (
   // reservations and fills
   function automatic logic reservation_wrong(beat_slot_t s);
     logic looked_up;
+    logic staged;
     logic shadow_differs;
     looked_up = lookup_holders(s) != '0;
+    staged = write_stage_holds(s);
     shadow_differs = u_rob.u_tracker.u_reservations.memory[s] !=
         {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[s], u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[s]};
     if (u_rob.u_tracker.reserved[s] != u_rob.u_tracker.u_mk_rob_tracker_chk.slot_reserved[s]) begin
       return 1'b1;
     end
     return u_rob.u_tracker.reserved[s] && (!u_rob.u_mk_rob_chk.slot_owned[s] ||
-        u_rob.u_mk_rob_chk.slot_written[s] || looked_up || shadow_differs);
+        u_rob.u_mk_rob_chk.slot_written[s] || looked_up || staged || shadow_differs);
   endfunction
 
   logic fill_bad;
@@ -902,8 +928,10 @@ module formal_rob (
         u_rob.u_tracker.fill_count + 3'(u_rob.u_tracker.fill_pending) > 3'd4;
     if (u_rob.u_tracker.fill_pending) begin
       beat_slot_t slot;
-      slot = u_rob.u_tracker.u_mk_rob_tracker_chk.fill_slot;
-      if (!u_rob.u_mk_rob_chk.slot_owned[slot] || !u_rob.u_mk_rob_chk.slot_written[slot] ||
+      logic staged;
+      slot   = u_rob.u_tracker.u_mk_rob_tracker_chk.fill_slot;
+      staged = write_stage_holds(slot);
+      if (!u_rob.u_mk_rob_chk.slot_owned[slot] || !staged ||
           u_rob.u_tracker.reserve_read_data !=
           {u_rob.u_tracker.u_mk_rob_tracker_chk.slot_line[slot],
            u_rob.u_tracker.u_mk_rob_tracker_chk.slot_way[slot]}) begin
@@ -915,6 +943,19 @@ module formal_rob (
       if (reservation_wrong(4'(s))) reserve_bad = 1'b1;
     end
     reserve_slot_bad = reservation_wrong(chosen_slot);
+  end
+
+  // the write stage holds an unwritten slot of its allocated entry
+  logic write_stage_bad;
+
+  always_comb begin
+    beat_slot_t slot;
+    entry_t entry;
+    slot = u_rob.buffer_write_slot;
+    entry = u_rob.buffer_write_entry;
+    write_stage_bad = u_rob.buffer_write &&
+        (!u_rob.u_mk_rob_chk.slot_owned[slot] || u_rob.u_mk_rob_chk.slot_owner[slot] != entry ||
+         u_rob.u_mk_rob_chk.slot_written[slot] || entry_state_expected[entry] != 3'(ENTRY_ALLOCATED));
   end
 
   // entries, followers, orders and slot ownership against the pointers
@@ -1301,16 +1342,19 @@ module formal_rob (
   assign pending_held = ~{pending_bad, reserve_bad};
   assign slot_held = ~{pending_slot_bad, reserve_slot_bad, fill_bad};
 
-  logic [2:0] holder_held;
-  logic [4:0] entry_held;
+  logic [3:0] holder_held;
+  logic [5:0] entry_held;
   logic remaining_held;
-  logic [2:0] holder_before;
-  logic [4:0] entry_before;
+  logic write_stage_held;
+  logic [3:0] holder_before;
+  logic [5:0] entry_before;
   logic remaining_before;
+  logic write_stage_before;
 
   assign holder_held = ~holder_slot_bad;
   assign entry_held = ~remaining_entry_bad;
   assign remaining_held = !remaining_bad;
+  assign write_stage_held = !write_stage_bad;
 
   always_ff @(posedge clk) begin
     lookup_before <= rst_n ? lookup_held : '1;
@@ -1324,6 +1368,7 @@ module formal_rob (
     holder_before <= rst_n ? holder_held : '1;
     entry_before <= rst_n ? entry_held : '1;
     remaining_before <= rst_n ? remaining_held : '1;
+    write_stage_before <= rst_n ? write_stage_held : '1;
   end
 
   always_comb begin
@@ -1343,6 +1388,7 @@ module formal_rob (
       holder_held_before : assume (&holder_before);
       entry_held_before : assume (&entry_before);
       remaining_held_before : assume (remaining_before);
+      write_stage_held_before : assume (write_stage_before);
     end
   end
 
@@ -1374,13 +1420,16 @@ module formal_rob (
       holder_matches_lookup : assert (!holder_slot_bad[0]);
       holder_matches_read : assert (!holder_slot_bad[1]);
       holder_while_unwritten : assert (!holder_slot_bad[2]);
+      holder_matches_write_stage : assert (!holder_slot_bad[3]);
       entry_lookup_beats : assert (!remaining_entry_bad[0]);
       entry_run_beats : assert (!remaining_entry_bad[1]);
       entry_queue_beats : assert (!remaining_entry_bad[2]);
       entry_burst_beats : assert (!remaining_entry_bad[3]);
-      entry_beats_add_up : assert (!remaining_entry_bad[4]);
+      entry_write_stage_beat : assert (!remaining_entry_bad[4]);
+      entry_beats_add_up : assert (!remaining_entry_bad[5]);
       remaining_beats_held : assert (!remaining_bad);
       fills_consistent : assert (!fill_bad);
+      write_stage_consistent : assert (!write_stage_bad);
       ids_consistent : assert (!ids_bad);
       queue_bounded : assert (!queue_bad);
     end

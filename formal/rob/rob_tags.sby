@@ -2,11 +2,13 @@
 entry_queue prove entries
 entry_bursts prove entries
 entry_total prove entries
+entry_write_stage prove entries
 entry_lookup prove entries
 entry_run prove entries
 holders_lookup prove holders
 holders_read prove holders
 holders_written prove holders
+holders_write_stage prove holders
 rows prove
 pending prove
 reservations prove
@@ -21,6 +23,7 @@ lookup prove
 regions prove
 ids prove
 order prove
+write_stage prove
 cover
 reuse
 bounded bmc
@@ -54,9 +57,9 @@ opt -fast
 # lookup and order stand on their own invariants of the cycle before, ids and regions add lookup
 # and order of the same cycle, and the groups above them all four. The slot groups are proved for
 # one freely chosen slot and the entry groups for one freely chosen entry (see formal_rob.sv), so
-# they assume only that slot's or entry's invariants of the cycle before. holders, the entry groups
-# and rows take nothing of the same cycle, pending takes holders of the same cycle, and checks
-# every invariant of the same cycle.
+# they assume only that slot's or entry's invariants of the cycle before. holders, the entry groups,
+# rows and write_stage take nothing of the same cycle, pending takes holders of the same cycle, and
+# checks every invariant of the same cycle.
 select -set lookup formal_rob/lookups_consistent formal_rob/unanswered_consistent
 select -set order formal_rob/entries_consistent formal_rob/states_consistent formal_rob/orders_consistent formal_rob/pipeline_consistent
 select -set ids formal_rob/ids_consistent formal_rob/queue_bounded
@@ -66,7 +69,8 @@ select -set pending formal_rob/slot_held_on_one_side formal_rob/slot_held_while_
 select -set holders_lookup formal_rob/holder_matches_lookup
 select -set holders_read formal_rob/holder_matches_read
 select -set holders_written formal_rob/holder_while_unwritten
-select -set holders @holders_lookup @holders_read @holders_written %u %u
+select -set holders_write_stage formal_rob/holder_matches_write_stage
+select -set holders @holders_lookup @holders_read @holders_written @holders_write_stage %u %u %u
 select -set pending_lookup formal_rob/slot_held_in_lookup_once
 select -set pending_read formal_rob/slot_held_in_read_once
 select -set reservations formal_rob/slot_reservation_consistent
@@ -81,11 +85,13 @@ select -set entry_lookup formal_rob/entry_lookup_beats
 select -set entry_run formal_rob/entry_run_beats
 select -set entry_queue formal_rob/entry_queue_beats
 select -set entry_bursts formal_rob/entry_burst_beats
+select -set entry_write_stage formal_rob/entry_write_stage_beat
 select -set entry_total formal_rob/entry_beats_add_up
-select -set entry @entry_lookup @entry_run @entry_queue @entry_bursts @entry_total %u %u %u %u
+select -set entry @entry_lookup @entry_run @entry_queue @entry_bursts @entry_write_stage @entry_total %u %u %u %u %u
 select -set every_entry formal_rob/remaining_beats_held
+select -set write_stage formal_rob/write_stage_consistent
 select -set base @lookup @order @ids @regions %u %u %u
-select -set invariants @base @slots @slot_groups @every_slot @tracker @rows %u %u %u %u %u
+select -set invariants @base @slots @slot_groups @every_slot @tracker @rows @write_stage %u %u %u %u %u %u
 lookup: chformal -assert -remove formal_rob/t:$check @lookup %d
 lookup: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before %d
 order: chformal -assert -remove formal_rob/t:$check @order %d
@@ -103,6 +109,7 @@ slots: chformal -assume -remove formal_rob/slot_held_before
 holders_lookup: chformal -assert -remove formal_rob/t:$check @holders_lookup %d
 holders_read: chformal -assert -remove formal_rob/t:$check @holders_read %d
 holders_written: chformal -assert -remove formal_rob/t:$check @holders_written %d
+holders_write_stage: chformal -assert -remove formal_rob/t:$check @holders_write_stage %d
 holders: chformal -assume -remove formal_rob/pending_held_before formal_rob/slot_held_before formal_rob/rest_held_before formal_rob/rows_held_before formal_rob/entry_held_before formal_rob/remaining_held_before
 pending: chformal -assert -remove formal_rob/t:$check @holders @pending %u %d
 pending: chformal -assert -assert2assume @holders
@@ -132,10 +139,14 @@ entry_queue: chformal -assert -remove formal_rob/t:$check @entry_queue %d
 entry_queue: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %u %d
 entry_bursts: chformal -assert -remove formal_rob/t:$check @entry_bursts %d
 entry_bursts: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %d
+entry_write_stage: chformal -assert -remove formal_rob/t:$check @entry_write_stage %d
+entry_write_stage: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/tracker_held_before formal_rob/ids_held_before formal_rob/order_held_before %u %u %u %u %d
 entry_total: chformal -assert -remove formal_rob/t:$check @entry_total %d
 entry_total: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/order_held_before formal_rob/counts_held_before %u %u %u %u %d
 rows: chformal -assert -remove formal_rob/t:$check @rows %d
 rows: chformal -assume -remove formal_rob/*_held_before formal_rob/rows_held_before formal_rob/remaining_held_before formal_rob/lookup_held_before formal_rob/order_held_before %u %u %u %d
+write_stage: chformal -assert -remove formal_rob/t:$check @write_stage %d
+write_stage: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before formal_rob/order_held_before formal_rob/ids_held_before formal_rob/rows_held_before formal_rob/tracker_held_before formal_rob/slots_held_before formal_rob/written_held_before formal_rob/counts_held_before formal_rob/pending_held_before %u %u %u %u %u %u %u %u %d
 checks: chformal -assert -remove @holders @entry @every_entry %u %u
 checks: chformal -assert -assert2assume @invariants
 checks: chformal -assume -remove formal_rob/*_held_before
