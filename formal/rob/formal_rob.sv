@@ -1386,7 +1386,12 @@ module formal_rob (
       rows_held_before : assume (bookkeeping_before[0]);
       slot_held_before : assume (&slot_before);
       holder_held_before : assume (&holder_before);
-      entry_held_before : assume (&entry_before);
+      entry_lookup_held_before : assume (entry_before[0]);
+      entry_run_held_before : assume (entry_before[1]);
+      entry_queue_held_before : assume (entry_before[2]);
+      entry_bursts_held_before : assume (entry_before[3]);
+      entry_write_stage_held_before : assume (entry_before[4]);
+      entry_total_held_before : assume (entry_before[5]);
       remaining_held_before : assume (remaining_before);
       write_stage_held_before : assume (write_stage_before);
     end

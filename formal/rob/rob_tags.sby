@@ -57,9 +57,9 @@ opt -fast
 # lookup and order stand on their own invariants of the cycle before, ids and regions add lookup
 # and order of the same cycle, and the groups above them all four. The slot groups are proved for
 # one freely chosen slot and the entry groups for one freely chosen entry (see formal_rob.sv), so
-# they assume only that slot's or entry's invariants of the cycle before. holders, the entry groups,
-# rows and write_stage take nothing of the same cycle, pending takes holders of the same cycle, and
-# checks every invariant of the same cycle.
+# they assume only that slot's or entry's invariants of the cycle before, and each entry group only
+# the counts it reads. holders, the entry groups, rows and write_stage take nothing of the same
+# cycle, pending takes holders of the same cycle, and checks every invariant of the same cycle.
 select -set lookup formal_rob/lookups_consistent formal_rob/unanswered_consistent
 select -set order formal_rob/entries_consistent formal_rob/states_consistent formal_rob/orders_consistent formal_rob/pipeline_consistent
 select -set ids formal_rob/ids_consistent formal_rob/queue_bounded
@@ -110,7 +110,7 @@ holders_lookup: chformal -assert -remove formal_rob/t:$check @holders_lookup %d
 holders_read: chformal -assert -remove formal_rob/t:$check @holders_read %d
 holders_written: chformal -assert -remove formal_rob/t:$check @holders_written %d
 holders_write_stage: chformal -assert -remove formal_rob/t:$check @holders_write_stage %d
-holders: chformal -assume -remove formal_rob/pending_held_before formal_rob/slot_held_before formal_rob/rest_held_before formal_rob/rows_held_before formal_rob/entry_held_before formal_rob/remaining_held_before
+holders: chformal -assume -remove formal_rob/pending_held_before formal_rob/slot_held_before formal_rob/rest_held_before formal_rob/rows_held_before formal_rob/entry_*_held_before formal_rob/remaining_held_before
 pending: chformal -assert -remove formal_rob/t:$check @holders @pending %u %d
 pending: chformal -assert -assert2assume @holders
 pending: chformal -assume -remove formal_rob/*_held_before
@@ -129,20 +129,20 @@ tracker_runs: chformal -assert -remove formal_rob/t:$check @base @tracker_runs %
 tracker_runs: chformal -assert -assert2assume @base
 tracker_bursts: chformal -assert -remove formal_rob/t:$check @base @tracker_bursts %u %d
 tracker_bursts: chformal -assert -assert2assume @base
-~entries: chformal -assume -remove formal_rob/entry_held_before formal_rob/chosen_entry_held
+~entries: chformal -assume -remove formal_rob/entry_*_held_before formal_rob/chosen_entry_held
 ~rows: chformal -assume -remove formal_rob/remaining_held_before
 entry_lookup: chformal -assert -remove formal_rob/t:$check @entry_lookup %d
-entry_lookup: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %d
+entry_lookup: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_lookup_held_before formal_rob/entry_total_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %u %d
 entry_run: chformal -assert -remove formal_rob/t:$check @entry_run %d
-entry_run: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %d
+entry_run: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_run_held_before formal_rob/entry_total_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/order_held_before %u %u %u %u %d
 entry_queue: chformal -assert -remove formal_rob/t:$check @entry_queue %d
-entry_queue: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %u %d
+entry_queue: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_queue_held_before formal_rob/entry_run_held_before formal_rob/entry_total_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %u %u %u %u %d
 entry_bursts: chformal -assert -remove formal_rob/t:$check @entry_bursts %d
-entry_bursts: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %d
+entry_bursts: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_bursts_held_before formal_rob/entry_queue_held_before formal_rob/entry_total_held_before formal_rob/ids_held_before formal_rob/counts_held_before formal_rob/order_held_before %u %u %u %u %u %d
 entry_write_stage: chformal -assert -remove formal_rob/t:$check @entry_write_stage %d
 entry_write_stage: chformal -assume -remove formal_rob/*_held_before formal_rob/lookup_held_before formal_rob/rows_held_before formal_rob/tracker_held_before formal_rob/ids_held_before formal_rob/order_held_before %u %u %u %u %d
 entry_total: chformal -assert -remove formal_rob/t:$check @entry_total %d
-entry_total: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/order_held_before formal_rob/counts_held_before %u %u %u %u %d
+entry_total: chformal -assume -remove formal_rob/*_held_before formal_rob/entry_*_held_before formal_rob/lookup_held_before formal_rob/ids_held_before formal_rob/order_held_before formal_rob/counts_held_before formal_rob/rows_held_before %u %u %u %u %u %d
 rows: chformal -assert -remove formal_rob/t:$check @rows %d
 rows: chformal -assume -remove formal_rob/*_held_before formal_rob/rows_held_before formal_rob/remaining_held_before formal_rob/lookup_held_before formal_rob/order_held_before %u %u %u %d
 write_stage: chformal -assert -remove formal_rob/t:$check @write_stage %d
