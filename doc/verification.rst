@@ -1387,18 +1387,21 @@ rather than a count.
 Two groups of invariants are stated over state that the harness keeps beside
 the design. The holder of the chosen slot is a register that the harness moves
 along the read of the slot (row of the lookup queue, lookup register, cache
-stage, result, open run, tracker queue, burst) and clears when the slot is
-written. The holders groups prove that the places computed from the design's
-own state hold the slot exactly where the register says, one equality per
-place, so "held by exactly one place" needs no count over places. The pending
-group then follows from them in the same cycle. The harness also counts the
-unwritten beats of every entry by where they wait: not yet popped from the
-lookup queue, in the open run, in the tracker queue and in bursts. Each entry
-group checks one of these counts against the places that hold the beats, and
-the entry_total group checks that the four add up to the entry's remaining
-beat count. The rows group needs only the totals and lookup counts of the
-cycle before, because an entry with a row in the lookup queue can then not be
-complete.
+stage, result, open run, tracker queue, burst, write stage) and clears when the
+slot is written. The write stage is the register in front of the beat buffer
+(``buffer_write``), where an R beat or a hit waits one cycle after the write
+port has chosen it, and the holder, pending and entry groups count it as a
+place of its own. The holders groups prove that the places computed from the
+design's own state hold the slot exactly where the register says, one equality
+per place, so "held by exactly one place" needs no count over places. The
+pending group then follows from them in the same cycle. The harness also counts
+the unwritten beats of every entry by where they wait: not yet popped from the
+lookup queue, in the open run, in the tracker queue, in bursts and in the write
+stage. Each entry group checks one of these counts against the places that hold
+the beats, and the entry_total group checks that the five add up to the entry's
+remaining beat count. The rows group needs only the totals and lookup counts of
+the cycle before, because an entry with a row in the lookup queue can then not
+be complete.
 
 The checks group proves every assertion of the three bound checkers with all
 invariants of the same cycle assumed. A group that is not proved, or reaches
@@ -1435,29 +1438,35 @@ entries named ``formal_<task>``, as many at once as the job slots allow, and
    * - pending_read
      - At most one read place holds the slot: the open run, the tracker queue
        or a burst.
-   * - holders_lookup, holders_read
-     - Every lookup place, and every read place, holds the slot exactly when
-       the harness's holder register names it.
+   * - holders_lookup, holders_read, holders_write_stage
+     - Every lookup place, every read place and the write stage hold the
+       slot exactly when the harness's holder register names them.
    * - holders_written
      - The register names a place exactly while the slot is owned and
        unwritten.
    * - pending
-     - The slot is not held on both sides, some place holds it while it is
-       owned and unwritten, and no place holds it otherwise.
+     - The slot is held on at most one side (lookup, read or write stage),
+       some place holds it while it is owned and unwritten, and no place holds
+       it otherwise.
    * - reservations
      - The slot's reservation bit, line and way match the checker's shadow,
-       and a reserved slot is owned, unwritten and in no lookup place.
+       and a reserved slot is owned, unwritten, in no lookup place and not in
+       the write stage.
    * - fills
-     - The pending fill and the fill queue match the checker's shadow.
+     - The pending fill and the fill queue match the checker's shadow, and the
+       pending fill's slot is in the write stage.
+   * - write_stage
+     - A beat in the write stage belongs to an allocated entry that owns the
+       stage's slot, and the slot is not yet written.
    * - tracker_runs, tracker_bursts
      - Every run in the tracker queue and every burst lies inside its entry's
        region.
-   * - entry_lookup, entry_run, entry_queue, entry_bursts
+   * - entry_lookup, entry_run, entry_queue, entry_bursts, entry_write_stage
      - The harness's count of the entry's beats not yet popped, in the open
-       run, in the tracker queue and in bursts matches the beats that those
-       places hold.
+       run, in the tracker queue, in bursts and in the write stage matches the
+       beats that those places hold.
    * - entry_total
-     - The four counts add up to the entry's remaining beat count without
+     - The five counts add up to the entry's remaining beat count without
        wrapping.
    * - rows
      - Every row of the lookup queue is a whole allocated region with an
@@ -1509,13 +1518,14 @@ alone, with yices, which each point reaches with the environment idling where
 it needs to.
 
 The reuse task searches from reset, step by step, for a full buffer of eight
-entries that each read beats, an R beat written while an older entry still
-waits for one, and then an allocation that takes a beat slot again after it
-was freed. It is first reached at step 11, so the bounded run of 12 cycles
-(steps 0 to 11) visits states in which slots and entries are reused. The
-pending group is not in the bounded run, because from reset it gets no deeper
-than 7 cycles within the limit. It is proved unbounded through the holders
-groups.
+entries that each read beats, an R beat taken by the write port while an older
+entry still waits for one, and then an allocation that takes a beat slot again
+after it was freed. It is first reached at step 12, one step past the bounded
+run of 12 cycles (steps 0 to 11), so the bounded run stops just short of the
+reuse of a beat slot and those states are checked by the unbounded groups
+alone. The pending group is not in the bounded run, because from reset it gets
+no deeper than 7 cycles within the limit. It is proved unbounded through the
+holders groups.
 
 Update table
 ~~~~~~~~~~~~
