@@ -284,9 +284,8 @@ that covers it.
        where a beat slot could be held twice.
      - Verification gap
      - A cover point of a full buffer of reads followed by a reused beat slot
-       (first reached at step 12 with the registered beat write port, one step
-       past the bounded run), the bounded run of the rows group raised to 12
-       cycles, and both undecided groups reformulated so that they prove
+       (first reached at step 12 with the registered beat write port), the
+       bounded run of the rows group raised to 13 cycles, and both undecided groups reformulated so that they prove
        unbounded: a ghost holder of the chosen beat slot, and per-entry counts
        of unwritten beats by where they wait.
      - ``formal_reuse``, ``formal_bounded``, the ``holders_*`` and

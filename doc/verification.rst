@@ -1403,7 +1403,7 @@ Rows may be followers, cache lookups may hit or miss and reserve or not, fills
 are taken or held at will, and aborts, range rules, SLVERR and DECERR are free.
 Each group is proved unbounded by induction of depth one over strengthening
 invariants written in the harness, with a limit of 840 seconds per task. A
-bounded task checks the rows group from reset to a depth of 12 cycles without
+bounded task checks the rows group from reset to a depth of 13 cycles without
 any of these invariants.
 
 .. list-table::
@@ -1561,7 +1561,7 @@ entries named ``formal_<task>``, as many at once as the job slots allow, and
      - Every row of the lookup queue is a whole allocated region with an
        entry of its own.
    * - bounded
-     - The rows group from reset to a depth of 12 cycles (abc bmc3).
+     - The rows group from reset to a depth of 13 cycles (abc bmc3).
    * - checks
      - Every assertion of ``mk_rob_chk``, ``mk_rob_tracker_chk`` and
        ``mk_rob_lookup_chk``.
@@ -1609,10 +1609,8 @@ it needs to.
 The reuse task searches from reset, step by step, for a full buffer of eight
 entries that each read beats, an R beat taken by the write port while an older
 entry still waits for one, and then an allocation that takes a beat slot again
-after it was freed. It is first reached at step 12, one step past the bounded
-run of 12 cycles (steps 0 to 11), so the bounded run stops just short of the
-reuse of a beat slot and those states are checked by the unbounded groups
-alone. The pending group is not in the bounded run, because from reset it gets
+after it was freed. It is first reached at step 12, so the bounded run of 13
+cycles (steps 0 to 12) reaches the reuse of a beat slot. The pending group is not in the bounded run, because from reset it gets
 no deeper than 7 cycles within the limit. It is proved unbounded through the
 holders groups.
 

@@ -40,7 +40,7 @@ cover: skip 15
 reuse: mode cover
 reuse: depth 16
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 13
 
 [engines]
 cover: smtbmc yices

@@ -340,8 +340,10 @@ module mk_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write_valid && write_ready && hit_valid && hit_ready));
 
-  hit_write_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_write |-> hit_valid && hit_ready);
+  // the write stage writes exactly the beats granted the cycle before
+  stage_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> buffer_write == $past(write_valid && write_ready || hit_write));
 
   run_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -141,7 +141,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
-| Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (25 tasks), the rows group also checked from reset to a depth of 12 cycles (47 s), cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 11 | `make formal` |
+| Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 69 rows (34 control, 35 datapath): 63 killed, 4 proved equivalent (M72 by a miter of the age order with the update-table proof's `touched` task), 2 waived (M30, M64); the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL | `make mutants` |
 | Murphi models under five minutes | four models, no error: `read_protocol` 1,517,182 states in 116 s, `pipeline` 321,372 in 34 s, `update_protocol` 1,719,329 in 39 s, `update_pipeline` 206,548 in 32 s, all four in 314 s within a `make ci` on a loaded machine | `make model` |
@@ -272,8 +272,8 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Setup at the slow corner before placement | `make synth` on the design with scatter-add misses setup by 415.0 ps (TNS -10,031.7 ps) in port 0's reorder buffer, from the read tracker's beat decision through the select of the beat buffer's write-port multiplexer to a tail-capture macro's write enable. Two nets on the path are high-fanout nets on single-drive cells, unbuffered before placement. Port 1's reorder buffer, the same RTL, meets at +64.7 ps. The fix in RTL, a registered stage between the tracker and the beat buffer's write port, adds a place that holds a beat slot, so the reorder-buffer proof's holder and entry groups must take it too. It was not attempted in the time left, so this is the first attempt at this path. The netlist predates the index streamer's range unit, which was timed alone. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. The netlist predates the index streamer's range unit. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
-| `make formal` time | The 25 reorder-buffer tasks took 14.6 minutes of wall time three at a time on a shared machine, 2,615 s of task time, longest 321 s (`formal_tracker_runs`). Under a load of 15 to 25, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
-| Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 12 cycles (47 s with abc bmc3), past step 11, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
+| `make formal` time | The 28 reorder-buffer tasks with the write stage took 31 minutes of wall time two at a time on a shared machine (load 5 to 9), 3,677 s of task time, longest 464 s (`formal_entry_queue`, 206 s in another run). Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
+| Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
