@@ -138,7 +138,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: idle stretch of `idle` 2.90 mW dynamic, steady stretch of `perf_fp16_d128` 812.8 mW; the steady stretch of `perf_scatter_fp16_d128` takes 772.8 mW, of which idle is 0.38% (no target); leakage 122 to 123 mW in each case | `make power` |
-| 400 MHz on ASAP7, full design before placement | setup missed at the slow corner: worst slack -415.0 ps in port 0's reorder buffer (port 1's +64.7 ps, update tables +739.9 ps, row writers +827.5 ps), hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
+| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
@@ -190,14 +190,13 @@ largest idle consumer at 1.94 mW. The run took 41 minutes.
 `make synth` times the full-size netlist with OpenSTA against
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
 every port, the reset untimed before placement. Figures before placement,
-ideal clock and no wire delay, on the design with scatter-add as it stood
-before the index streamer's range unit was split out (that unit was timed on
-its own, see below). Synthesis took 7,460 s and timing 725 s on a loaded
-8-core machine.
+ideal clock and no wire delay, on the design with scatter-add and the reorder
+buffer's write stage. Synthesis took 4,690 s and timing 1,202 s on an 8-core
+machine at a load average of 7 to 15.
 
 | corner | check | WNS (ps) | TNS (ps) | worst slack (ps) |
 |---|---|---|---|---|
-| slow | setup | -415.0 | -10,031.7 | -415.0 |
+| slow | setup | 0.0 | 0.0 | +87.1 |
 | slow | hold | 0.0 | 0.0 | 0.0 |
 | fast | setup | 0.0 | 0.0 | +984.7 |
 | fast | hold | -2.0 | -521.9 | -2.0 |
@@ -207,30 +206,27 @@ its own, see below). Synthesis took 7,460 s and timing 725 s on a loaded
 | register block | 64,616 | 13,079.4 | +179.9 | 49 | +7.5 |
 | job engine | 39,011 | 5,138.8 | +986.1 | 34 | +47.4 |
 | control manager | 8,256 | 1,102.1 | +1,479.1 | 6 | +50.9 |
-| index streamer | 110,557 | 19,135.8 | +680.6 | 43 | -2.0 |
-| row address generator (each port) | 66,330 | 11,709.6 | +453.4 | 44 | +1.5 |
-| reorder buffer (port 0 / port 1) | 212,531 / 211,711 | 40,239.3 / 40,185.3 | -415.0 / +64.7 | 37 / 38 | +7.8 |
-| unpack (each port) | 399,305 | 46,299.8 | +203.9 | 43 | +36.7 |
-| reduction datapath with the gradient buffer (each port) | 768,966 | 104,717.2 | +756.6 | 9 | +4.0 |
-| update table (port 0 / port 1) | 58,173 / 58,620 | 8,259.7 / 8,283.0 | +755.0 / +739.9 | 54 / 55 | +47.0 |
-| row writer (port 0 / port 1) | 81,079 / 81,135 | 10,752.1 / 10,755.1 | +837.6 / +827.5 | 22 / 21 | -1.6 |
-| output writer | 297,565 | 38,732.1 | +1,334.4 | 30 | -1.9 |
+| index streamer | 111,413 | 19,138.2 | +796.0 | 44 | -2.0 |
+| row address generator (each port) | 66,590 | 11,731.4 | +495.3 | 47 | +1.5 |
+| reorder buffer (port 0 / port 1) | 209,982 / 209,929 | 40,287.3 / 40,302.4 | +814.7 / +844.2 | 37 / 39 | +1.4 |
+| unpack (each port) | 399,250 | 46,288.6 | +327.5 | 35 | +36.7 |
+| reduction datapath with the gradient buffer (each port) | 769,004 | 104,719.4 | +760.2 | 9 | +3.9 |
+| update table (port 0 / port 1) | 58,222 / 58,917 | 8,298.3 / 8,319.1 | +795.0 / +769.6 | 55 / 56 | +49.4 / +47.0 |
+| row writer (port 0 / port 1) | 80,869 / 80,925 | 10,709.5 / 10,712.6 | +837.6 / +827.5 | 22 / 21 | -1.6 |
+| output writer | 296,026 | 38,613.9 | +1,352.2 | 27 | -1.9 |
 | power controller | 37 | 13.5 | +1,634.9 | 4 | +48.9 |
-| top level with the hot-row cache | 139,225 | 66,741.5 | +87.1 | 37 | +46.6 |
-| total | 3,831,718 | 587,870.9 | | | |
+| top level with the hot-row cache | 139,225 | 66,741.0 | +87.1 | 37 | +46.6 |
+| total | 3,827,116 | 587,934.9 | | | |
 
-The one failing path runs in port 0's reorder buffer from the read tracker's
-beat decision to the write enable of a tail-capture macro, through the select
-of the beat buffer's write-port multiplexer between R beats and cache hits.
-Two of its nets are high-fanout nets left unbuffered before placement (528 ps
-and 594 ps on single-drive cells). Port 1's reorder buffer is the same RTL and
-meets at +64.7 ps, and the reorder buffer met at +258.9 ps in the previous
-synthesis. The worst update-table path runs from the action stage to its
-request queue, and the worst row-writer path from `bid` to the response
-pointers. The index
-streamer's gather former and scatter-add path, synthesized and timed alone
-with the range unit, kept or gained slack in every path group (register to
-register +1,728.3 ps and +1,668.1 ps).
+The worst path runs at the top level from a fill queue of the hot-row cache to
+the address of a data macro. In the synthesis before, port 0's reorder buffer
+missed setup by 415.0 ps on the path from the read tracker's slot and tail
+decision through the select of the beat buffer's write-port multiplexer to a
+tail-capture macro. The chosen beat is now registered in a write stage before
+the buffers take it, and the reorder buffers' worst paths run from the update
+table's request-queue count into the lookup queue. The worst update-table path
+runs from the action stage to its request queue, and the worst row-writer path
+from `bid` to the response pointers.
 
 Layout with the stock flow, one config (`syn/config.mk`, the unit chosen by
 `UNIT`) and one SDC (400 MHz, reset timed after placement), slack in ps after
@@ -269,7 +265,6 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25% in earlier attempts. It was then laid out on a core sized from its macros (280 um square, 28% utilization) with `make pnr UNIT=mk_row_cache`. Its macros were placed, and after detailed placement setup was met at the slow corner with ideal clocks (+181.6 ps, on the fill path from the fill-queue head to a data macro's address). The run stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`. The clock tree's delay, about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros, is not accounted for by the port delays, which are set against an ideal clock. A clock tree built on the placed design and timed with OpenSTA outside make left the fill path at +169.5 ps. The unit was not routed, and `make gate` did not run on it. Port delays against a virtual clock that carries the clock tree's delay, or registered cache ports, would be the next attempt. `mk_job_engine` (39,011 cells) was placed and clock-tree synthesized with setup met (worst slack +433.3 ps at the slow corner after clock-tree synthesis) and globally routed, and was stopped at 30% of the first detailed-routing pass (1,549 violations open, 9.4 GB) so that the full-size timing run, which was killed once by the out-of-memory killer beside it, could finish. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's setup margin (+87.1 ps) is confirmed after placement only with a clock tree built outside the flow. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
-| Setup at the slow corner before placement | `make synth` on the design with scatter-add misses setup by 415.0 ps (TNS -10,031.7 ps) in port 0's reorder buffer, from the read tracker's beat decision through the select of the beat buffer's write-port multiplexer to a tail-capture macro's write enable. Two nets on the path are high-fanout nets on single-drive cells, unbuffered before placement. Port 1's reorder buffer, the same RTL, meets at +64.7 ps. The fix in RTL, a registered stage between the tracker and the beat buffer's write port, adds a place that holds a beat slot, so the reorder-buffer proof's holder and entry groups must take it too. It was not attempted in the time left, so this is the first attempt at this path. The netlist predates the index streamer's range unit, which was timed alone. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. The netlist predates the index streamer's range unit. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time | The 28 reorder-buffer tasks with the write stage took 31 minutes of wall time two at a time on a shared machine (load 5 to 9), 3,677 s of task time, longest 464 s (`formal_entry_queue`, 206 s in another run). Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
