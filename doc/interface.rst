@@ -315,9 +315,9 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0000
      - ``ID``
      - RO
-     - 0x4D4B0100. Bits [31:16] ``CODE`` (0x4D4B), bits [15:8]
-       ``VERSION_MAJOR`` (1) and bits [7:0] ``VERSION_MINOR`` (0), so this
-       release reads as version 1.0.
+     - 0x4D4B0101. Bits [31:16] ``CODE`` (0x4D4B), bits [15:8]
+       ``VERSION_MAJOR`` (1) and bits [7:0] ``VERSION_MINOR`` (1), so this
+       release reads as version 1.1.
    * - 0x0004
      - ``CONTROL``
      - RW

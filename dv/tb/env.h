@@ -49,7 +49,7 @@ constexpr uint32_t kPowerControl = 0x00D0;
 constexpr uint32_t kPowerStatus = 0x00D4;
 constexpr uint32_t kTable = 0x8000;
 
-constexpr uint32_t kIdValue = 0x4D4B0100;
+constexpr uint32_t kIdValue = 0x4D4B0101;
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusHalted = 1u << 1;
 constexpr uint32_t kStatusStopped = 1u << 2;

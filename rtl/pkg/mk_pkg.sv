@@ -318,7 +318,7 @@ package mk_pkg;
   // ID reads the block code ("MK") and the version, 1.0
   localparam logic [15:0] BLOCK_CODE = 16'h4D4B;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
   localparam logic [31:0] BLOCK_ID = {BLOCK_CODE, VERSION_MAJOR, VERSION_MINOR};
 
   // table descriptor words (32-bit word offsets within a table entry)

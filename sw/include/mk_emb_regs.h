@@ -57,7 +57,7 @@ extern "C" {
 #define MK_EMB_REG_TABLE(table, word) \
   (MK_EMB_REG_TABLE_BASE + MK_EMB_TABLE_STRIDE * (uint32_t)(table) + 4u * (uint32_t)(word))
 
-#define MK_EMB_BLOCK_ID 0x4D4B0100u
+#define MK_EMB_BLOCK_ID 0x4D4B0101u
 #define MK_EMB_TABLES 1024u
 #define MK_EMB_JOB_SLOTS 4u
 #define MK_EMB_HELD_ABORTS 4u
@@ -75,7 +75,7 @@ extern "C" {
 #define MK_EMB_ID_MINOR_MASK 0x000000FFu
 #define MK_EMB_BLOCK_CODE 0x4D4Bu
 #define MK_EMB_VERSION_MAJOR 1u
-#define MK_EMB_VERSION_MINOR 0u
+#define MK_EMB_VERSION_MINOR 1u
 MK_EMB_STATIC_ASSERT(MK_EMB_BLOCK_ID == ((MK_EMB_BLOCK_CODE << MK_EMB_ID_CODE_SHIFT) |
                                          (MK_EMB_VERSION_MAJOR << MK_EMB_ID_MAJOR_SHIFT) | MK_EMB_VERSION_MINOR),
                      "ID fields");

@@ -2,6 +2,7 @@ module tb_regs;
   import mk_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam logic [31:0] ID_VALUE = 32'h4D4B_0101;
   localparam int MAX_WAITS = 200;
   localparam int LOG_SOURCES = 7;
   localparam int COUNTERS = 5;
@@ -473,7 +474,7 @@ module tb_regs;
   // tests
 
   task automatic test_reset_values();
-    expect_register(REG_ID, BLOCK_ID);
+    expect_register(REG_ID, ID_VALUE);
     expect_register(REG_CONTROL, 32'h0);
     expect_register(REG_STATUS, 32'h0);
     expect_register(REG_SQ_BASE_LO, 32'h0);
@@ -532,7 +533,7 @@ module tb_regs;
       write_register(holes[index], $urandom, 1'b1);
     end
     // address bits [1:0] are ignored
-    expect_register(REG_ID | 16'h3, BLOCK_ID);
+    expect_register(REG_ID | 16'h3, ID_VALUE);
   endtask
 
   task automatic test_read_only();
@@ -562,7 +563,7 @@ module tb_regs;
     engine_submit_head   = 32'h1234_5678;
     engine_complete_tail = 32'h9ABC_DEF0;
     foreach (read_only[index]) write_register(read_only[index], $urandom, 1'b1);
-    expect_register(REG_ID, BLOCK_ID);
+    expect_register(REG_ID, ID_VALUE);
     expect_register(REG_SQ_HEAD, 32'h1234_5678);
     expect_register(REG_CQ_TAIL, 32'h9ABC_DEF0);
     engine_submit_head   = '0;
@@ -1143,7 +1144,7 @@ module tb_regs;
         apb_hold = 1'b0;
       end
     join
-    if (data !== BLOCK_ID || last_waits < 9) $fatal(1, "held access");
+    if (data !== ID_VALUE || last_waits < 9) $fatal(1, "held access");
     // a write started while held takes effect only after the hold ends
     apb_hold = 1'b1;
     fork
