@@ -11,11 +11,11 @@ write channels of the two row managers, atomic per row. `make test` compares
 every result bit for bit with the reference model, and results do not depend
 on memory timing.
 
-The `ID` register reads 0x4D4B0100, whose `VERSION_MAJOR` and `VERSION_MINOR`
-fields give 1.0. Scatter-add is built, passes its tests and has its proof,
-mutants, cover points and power figures, but the full-size synthesis misses
-setup on one reorder-buffer path (see the known issues), so the version has
-not moved.
+The `ID` register reads 0x4D4B0101, whose `VERSION_MAJOR` and `VERSION_MINOR`
+fields give 1.1. Release 1.1 adds gradient scatter-add to release 1.0, with its
+proof, mutants, cover points, power figures and full-size timing. The gaps that
+remain (layouts, gate level of the whole netlist, CI time) are in the known
+issues.
 
 ```
               APB4                                   Q-Channel
@@ -270,7 +270,6 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | `make formal` time | The 28 reorder-buffer tasks with the write stage took 31 minutes of wall time two at a time on a shared machine (load 5 to 9), 3,677 s of task time, longest 464 s (`formal_entry_queue`, 206 s in another run). Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
-| Scatter-add closure incomplete | The update-table proof, the scatter-add cover points and the power figures are done and the fourth mutant draw is run, but the full-size synthesis misses setup (above), so release 1.1 is not declared and `VERSION_MINOR` stays 0. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
