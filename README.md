@@ -137,7 +137,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 97.3% and 96.9% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
 | Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
-| Idle power at most 5% of the throughput case | 0.36%: idle stretch of `idle` 2.90 mW dynamic, steady stretch of `perf_fp16_d128` 812.8 mW; the steady stretch of `perf_scatter_fp16_d128` takes 772.8 mW, of which idle is 0.38% (no target); leakage 122 to 123 mW in each case | `make power` |
+| Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
@@ -179,13 +179,13 @@ data beat, measured on seed 1.
 | the same at 0 to 4 cycles (`perf_empty_bags_fast`) | 16,062 | 20,600 |
 | 1,500 empty bags among 699 bags of 2,900 rows (`perf_empty_bags_mixed`) | 21,192 | 25,339 |
 
-The power figures were measured on the netlist of `make synth` (3,831,718
-cells). `make power` cuts the netlist into parts of at most 400,000 cells along
+The power figures were measured on the netlist of `make synth` (3,827,116
+cells, with the reorder buffer's write stage). `make power` cuts the netlist into parts of at most 400,000 cells along
 its hierarchy and runs OpenSTA `report_power` at the slow corner on one part at
 a time with the activity of each instance from SAIF. In the gather case each
-reorder buffer takes about 126 mW and each FMA lane group about 23.7 mW, in the
-scatter-add case about 119 mW and 21.7 mW, and the register block is the
-largest idle consumer at 1.94 mW. The run took 41 minutes.
+reorder buffer takes about 125 mW and each FMA lane group about 23.7 mW, in the
+scatter-add case about 119 mW and 21.6 mW, and the register block is the
+largest idle consumer at 1.94 mW. The run took 72 minutes beside other builds.
 
 `make synth` times the full-size netlist with OpenSTA against
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
@@ -265,7 +265,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25% in earlier attempts. It was then laid out on a core sized from its macros (280 um square, 28% utilization) with `make pnr UNIT=mk_row_cache`. Its macros were placed, and after detailed placement setup was met at the slow corner with ideal clocks (+181.6 ps, on the fill path from the fill-queue head to a data macro's address). The run stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`. The clock tree's delay, about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros, is not accounted for by the port delays, which are set against an ideal clock. A clock tree built on the placed design and timed with OpenSTA outside make left the fill path at +169.5 ps. The unit was not routed, and `make gate` did not run on it. Port delays against a virtual clock that carries the clock tree's delay, or registered cache ports, would be the next attempt. `mk_job_engine` (39,011 cells) was placed and clock-tree synthesized with setup met (worst slack +433.3 ps at the slow corner after clock-tree synthesis) and globally routed, and was stopped at 30% of the first detailed-routing pass (1,549 violations open, 9.4 GB) so that the full-size timing run, which was killed once by the out-of-memory killer beside it, could finish. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's setup margin (+87.1 ps) is confirmed after placement only with a clock tree built outside the flow. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
-| Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. The netlist predates the index streamer's range unit. |
+| Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time | The 28 reorder-buffer tasks with the write stage took 31 minutes of wall time two at a time on a shared machine (load 5 to 9), 3,677 s of task time, longest 464 s (`formal_entry_queue`, 206 s in another run). Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
