@@ -1362,11 +1362,14 @@ the range unit that the former and the scatter-add path share.
 behind the one whose index is out of range. No case with the job's own entry
 reaches it, and a scatter-add job never has a running job behind it.
 
-A full ``make test`` (the clean-clone ``.ci/run`` of the design with every test
-above) reached 206 of 206 cover points, 3,518 of 3,522 source lines and 1,461
-of 1,464 branches of the whole design, and 287 of 288 branches of the index
-streamer. The update table and the row writer were at 100% of lines and
-branches.
+A full ``make test`` (the clean-clone ``.ci/run`` of the design with the
+reorder buffer's write stage) missed one cover point, ``c_row_queue_full``,
+which only ``scatter_random_21`` had reached before the write stage moved its
+timing. ``scatter_random_shared_40`` was added for it, and its data with the
+264 data files of that run reached 206 of 206 cover points, 3,523 of 3,527
+source lines and 1,464 of 1,466 branches of the whole design. The index
+streamer (``range_behind_error`` included), the update table and the row
+writer were at 100% of lines and branches.
 
 The range points of both holders were checked in a run of the index streamer
 testbench (both variants and seeds), ``range_zero``, ``range_abort``,

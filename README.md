@@ -140,11 +140,11 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,518 of 3,522), 99.8% of branches (1,461 of 1,464), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included); the update table and the row writer at 100% of lines and branches; toggles 89% in the control unit testbenches | coverage check in `make test` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,523 of 3,527), 99.9% of branches (1,464 of 1,466), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 69 rows (34 control, 35 datapath): 63 killed, 4 proved equivalent (M72 by a miter of the age order with the update-table proof's `touched` task), 2 waived (M30, M64); the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL | `make mutants` |
-| Murphi models under five minutes | four models, no error: `read_protocol` 1,517,182 states in 116 s, `pipeline` 321,372 in 34 s, `update_protocol` 1,719,329 in 39 s, `update_pipeline` 206,548 in 32 s, all four in 314 s within a `make ci` on a loaded machine | `make model` |
+| Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states in 17 s, `pipeline` 1,517,182 in 63 s, `update_protocol` 1,719,329 in 23 s, `update_pipeline` 206,548 in 18 s, all four in 189 s with their builds within a `make ci` | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
 port over the cycles from its first read request to its last beat.
@@ -245,14 +245,17 @@ testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
 ran on the netlists, and each left a reset from X with every control output
 known.
 
-A clean-clone `.ci/run` took 2,468 s (41 minutes) on an 8-core machine that
-was also running `make power` and three other builds: the models ended at
-165 s, lint at 188 s, elaboration at 263 s, the 58 mutants of the table as it
-then stood at 1,597 s and the 280 tests, proof tasks and checks with the
-coverage check at 2,458 s, all in one make. The fourth draw's rows were run
-apart with `dv/mutants/run.py --ids`, and a `make mutants` of the final table
-on a clean clone took 988 s on the otherwise quiet machine (68 rows passed, M72
-reported as a known failure).
+A clean-clone `.ci/run` with an empty home folder took 3,084 s (51 minutes) on
+the 8-core machine while `make power` ran beside it. Lint ended at 143 s, the
+models at 189 s and elaboration at 306 s. The top-level harness build, which
+shares the job slots with the mutant copies and the proof tasks, took 1,866 s,
+the 69 mutant rows ended at 2,297 s (69 passed) and the 307 tests, proof tasks
+and checks at about 3,070 s. The coverage check of that run missed one cover
+point (`c_row_queue_full`, hit before only by `scatter_random_21`, whose timing
+the reorder buffer's write stage moved), so `scatter_random_shared_40` was
+added. Its data with the 264 data files of the run passes the coverage check
+(figures above). The run before the new schedule took 2,468 s under a heavier
+load.
 
 ## Known issues
 
@@ -273,7 +276,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
-| CI time | A clean-clone `.ci/run` took 2,468 s (41 minutes) on 8 cores while a 41-minute `make power` and three other builds ran beside it, over the customer's 30-minute aim. It now holds 280 tests and checks, 36 proof tasks and 69 mutant rows. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer, and the mutants rebuild their testbenches. The run on a quiet machine was not measured. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
+| CI time | A clean-clone `.ci/run` took 3,084 s (51 minutes) on 8 cores with `make power` running beside it, and 2,468 s before the new schedule under a heavier load, both over the customer's 30-minute aim. The top-level harness build took 1,866 s of it, because its compile shares the job slots with the mutant copies and the proof tasks. The run holds 268 tests and checks, 40 proof tasks, 69 mutant rows and the coverage check. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer. Holding the mutant rows until the harness is built is the next step. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
