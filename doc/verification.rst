@@ -1192,7 +1192,8 @@ count in parentheses is how many of the 43 tests then in
      - ``scatter_abort_inflight``
    * - ``c_row_queue_full``
      - The queue of rows between the address and data sides is full.
-     - ``scatter_random_21``
+     - ``scatter_random_shared_40`` (``scatter_random_21`` before the reorder
+       buffer's write stage)
    * - ``c_beat_waits_for_address``
      - A packed beat waits for the address of its burst.
      - ``scatter_close_recur``, ``scatter_abort_split`` (11)
