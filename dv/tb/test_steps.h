@@ -51,6 +51,16 @@ inline uint64_t rows_in_flight(Env& env) { return env.h.row[0].outstanding() + e
 
 inline uint64_t row_address(const Table& table, uint64_t row) { return table.base() + row * table.pitch(); }
 
+// an error response on every read of the given bytes
+inline void add_read_error(Env& env, uint64_t address, uint8_t response, uint64_t size = 1) {
+  mk::ErrorRange range;
+  range.base = address;
+  range.size = size;
+  range.response = response;
+  env.h.errors.push_back(range);
+  env.model.add_error(range);
+}
+
 // first and last 64-byte line of a row
 inline std::pair<uint64_t, uint64_t> row_lines(const Table& table, uint64_t row) {
   const uint64_t address = row_address(table, row);

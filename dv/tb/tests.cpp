@@ -187,12 +187,7 @@ void test_range_abort(Env& env) {
 }
 
 void add_row_error(Env& env, const Table& table, uint64_t row, uint8_t response) {
-  mk::ErrorRange range;
-  range.base = table.base() + row * table.pitch();
-  range.size = 1;
-  range.response = response;
-  env.h.errors.push_back(range);
-  env.model.add_error(range);
+  add_read_error(env, row_address(table, row), response);
 }
 
 void test_row_error(Env& env, bool abort_rule) {

@@ -10,15 +10,6 @@ namespace tb {
 
 namespace {
 
-void add_read_error(Env& env, uint64_t address, uint8_t response) {
-  mk::ErrorRange range;
-  range.base = address;
-  range.size = 1;
-  range.response = response;
-  env.h.errors.push_back(range);
-  env.model.add_error(range);
-}
-
 // the first row from the given one on whose quantized tail a 64-byte boundary falls
 uint64_t split_tail_row(const Table& table, uint64_t from) {
   const uint32_t tail = table.format() == mk::kInt8 ? table.dim() : (table.dim() + 1) / 2;

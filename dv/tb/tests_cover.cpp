@@ -13,15 +13,6 @@ namespace tb {
 
 namespace {
 
-void add_read_error(Env& env, uint64_t address, uint8_t response) {
-  mk::ErrorRange range;
-  range.base = address;
-  range.size = 4;
-  range.response = response;
-  env.h.errors.push_back(range);
-  env.model.add_error(range);
-}
-
 void write_row_words(Env& env, const Table& table, uint64_t row, const std::vector<uint32_t>& words) {
   for (size_t i = 0; i < words.size(); i++) env.h.memory.write32(row_address(table, row) + 4 * i, words[i]);
 }
@@ -291,8 +282,8 @@ void test_specials_directed(Env& env) {
 
 void followers_of_failed_leader(Env& env, uint32_t index, bool cacheable) {
   const Table table = env.create_table(index, 300, 64, mk::kFp16, 0, Values::kSmall, cacheable);
-  add_read_error(env, row_address(table, 10) + 8, 2);
-  add_read_error(env, row_address(table, 20) + 64 + 8, 3);
+  add_read_error(env, row_address(table, 10) + 8, 2, 4);
+  add_read_error(env, row_address(table, 20) + 64 + 8, 3, 4);
   delay_rows(env, table, 10, 1, 2000);
   delay_rows(env, table, 20, 1, 2000);
   env.clear_counters();
