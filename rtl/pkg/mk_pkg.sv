@@ -315,7 +315,7 @@ package mk_pkg;
   localparam logic [15:0] REG_TABLE_BASE = 16'h8000;
   localparam int unsigned TABLE_STRIDE_BYTES = 32;
 
-  // ID reads the block code ("MK") and the version, 1.0
+  // ID reads the block code ("MK") and the version, 1.1
   localparam logic [15:0] BLOCK_CODE = 16'h4D4B;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
   localparam logic [7:0] VERSION_MINOR = 8'd1;

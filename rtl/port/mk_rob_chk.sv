@@ -25,7 +25,6 @@ module mk_rob_chk #(
     input logic                        buffer_write,
     input logic [BEAT_INDEX_WIDTH-1:0] buffer_write_slot,
     input logic [     ENTRY_WIDTH-1:0] buffer_write_entry,
-    input logic                        hit_write,
 
     // release
     input logic                        issue,
@@ -343,7 +342,7 @@ module mk_rob_chk #(
   // the write stage writes exactly the beats granted the cycle before
   stage_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> buffer_write == $past(write_valid && write_ready || hit_write));
+      $past(rst_n) |-> buffer_write == $past(write_valid && write_ready || hit_valid && hit_ready));
 
   run_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -429,7 +428,6 @@ bind mk_rob mk_rob_chk #(
     .buffer_write(buffer_write),
     .buffer_write_slot(buffer_write_slot),
     .buffer_write_entry(buffer_write_entry),
-    .hit_write(hit_write),
     .issue(issue),
     .row_start(row_start),
     .head_single(head_single),
