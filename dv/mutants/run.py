@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
 import csv
 import json
@@ -333,7 +334,7 @@ def main():
         failed += 1
 
     # rows that are settled without a run
-    queue, tests = [], {}
+    queue, tests, outcomes = [], {}, {}
     for row in rows:
         if wanted and row["id"] not in wanted:
             continue
@@ -347,9 +348,11 @@ def main():
             number = place(text, row)[1]
             if number is None:
                 failed += 1
+                outcomes[row["id"]] = "gone"
                 print(f"{row['id']}  gone       {row['test']:18} {location} ({status})", flush=True)
             else:
                 passed += 1
+                outcomes[row["id"]] = "waived"
                 moved = "" if number == int(row["line"]) else f" (now line {number})"
                 print(f"{row['id']}  waived     {row['test']:18} {location}{moved}", flush=True)
             continue
@@ -359,10 +362,12 @@ def main():
         names |= {name.partition(":")[0] for name in names}
         if status.startswith("pending") or known & names:
             pending += 1
+            outcomes[row["id"]] = "pending"
             print(f"{row['id']}  pending    {row['test']:18} {location}", flush=True)
             continue
         if not tests[row["test"]]:
             failed += 1
+            outcomes[row["id"]] = "error"
             print(f"{row['id']}  error      {row['test']:18} {location} (no such test)", flush=True)
             continue
         queue.append(row)
@@ -394,7 +399,6 @@ def main():
         finally:
             slots.release(token)
 
-    outcomes = {}
     try:
         if any(not row["status"].startswith("equivalent") for row in queue):
             token = slots.acquire()
@@ -424,8 +428,12 @@ def main():
                 row["status"] = outcomes[row["id"]]
         write_table(rows)
 
-    if pending:
-        print(f"{pending} pending")
+    # the whole table by result, so that a run of every row shows its counts
+    counts = collections.Counter(outcomes.values())
+    order = ["killed", "equivalent", "waived", "pending", "survived", "no build", "gone", "error"]
+    summary = ", ".join(f"{counts[name]} {name}" for name in order
+                        if counts[name] or name in order[:3])
+    print(f"{len(outcomes)} rows: {summary}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
