@@ -439,7 +439,13 @@ no effect. ``pstrb`` selects the bytes written.
      - RO
      - Cycles in which a port had a row to allocate that its reorder buffer
        did not take (no entry, no beat space or a full burst queue), counted
-       per port, so a cycle in which both ports wait adds two.
+       per port, so a cycle in which both ports wait adds two. In a
+       scatter-add job a port allocates an entry for every gradient read and
+       for every index it applies, including an index that joins a row
+       already held, and a cycle in which the next of them is not taken is
+       counted in the same way. Waiting before the reorder buffer, for a
+       row's write-back or for room for another row or gradient vector, is
+       not counted.
    * - 0x00B0
      - ``COUNT_CLEAR``
      - WO
@@ -795,6 +801,13 @@ the first cause seen decides. Every record with status ABORTED, INDEX_ERROR,
 READ_ERROR, OFFSET_ERROR or ARRAY_ERROR also adds a job-aborted entry to the
 error log.
 
+An error response on an output write or a row write does not end the job, so
+it never decides the status of an aborted job. A job that is aborted after
+such a response, or gets one after its abort from a write that was already
+issued, ends with the abort's status (ABORTED, INDEX_ERROR, READ_ERROR,
+OFFSET_ERROR or ARRAY_ERROR), never WRITE_ERROR. The write error is logged
+in either order, whenever its response arrives.
+
 Software abort
 ~~~~~~~~~~~~~~
 
@@ -894,7 +907,7 @@ A completion record is 32 bytes.
    * - 8
      - WRITE_ERROR
      - Error response on an output write or, in a scatter-add job, on a row
-       write.
+       write, in a job that was not aborted.
 
 Error log
 ---------
@@ -1017,6 +1030,17 @@ whatever ``CACHE_ENABLE``, the way mask or the table's cacheable bit say
 during or after the job. Writes to ``CACHE_CONTROL`` and ``CACHE_INVALIDATE``
 during a scatter-add job take effect as usual and change none of its results.
 
+A scatter-add job that never starts writes no row and invalidates nothing.
+This is the case for an invalid descriptor, a job of zero bags, a job whose
+abort is held, and a job whose abort is taken before its start. Such an
+aborted job reads no array and completes with status ABORTED. The job starts
+only after every job ahead of it in the ring has committed, so an abort taken
+before that always comes before the start (for example while a finished job
+ahead waits for room in the completion ring). An abort taken after that may
+come before or after the start, so the cache and windows may or may not have
+been invalidated. Only the ``COUNT_HITS`` of later jobs can show the
+difference, never a result.
+
 Updates are atomic per row against the block's own traffic only. Software
 must not read or write the table, the arrays or the gradient vectors with
 another agent while the job runs. The gradient vectors and the arrays must not
@@ -1043,9 +1067,10 @@ Errors and aborts
        Logged (code 2, gradient address).
      - Job aborted, status READ_ERROR, logged.
    * - SLVERR or DECERR on a row write
-     - The job continues and ends with status WRITE_ERROR. One log entry per
-       row write with an error response on any of its bursts (code 6, row
-       address). The row's contents in memory are then undefined.
+     - The job continues and, unless it is aborted, ends with status
+       WRITE_ERROR. One log entry per row write with an error response on any
+       of its bursts (code 6, row address). The row's contents in memory are
+       then undefined.
      - Same.
 
 An index affected by both a row and a gradient error is flagged once. A row
@@ -1073,14 +1098,26 @@ An abort by the abort rule has no fixed cycle at the ports. It takes effect
 no later than its error-log entry, so once an APB read has returned that
 entry, no first burst of a row of the job is issued.
 
+An error on a row or gradient read is reported (flagged or aborting, and
+logged) when the read is released in the port's issue order, as in a gather
+job, and a read of a job that is already aborted at that point is discarded
+without a report. An error response that arrives after the abort has taken
+effect is therefore never logged. For a software abort that is any response
+after the APB write to ``ABORT_JOB`` or ``ABORT_QUEUE`` has completed, and
+for an abort by the abort rule any response after an APB read has returned
+the log entry of the error that aborted the job. An error response that
+arrives earlier may be logged or not, depending on when the reads ahead of it
+in the port are released.
+
 Completion and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A scatter-add job commits only after every row write of the job has its
 write response. ``FLAGGED_ROWS`` counts the flagged indices, ``BAGS_WRITTEN``
 is the job's bag count for the statuses OK, OK_FLAGGED and WRITE_ERROR and 0
-otherwise. The job's row writes are counted in ``COUNT_ROWS_WRITTEN`` and its
-gradient and row reads in ``COUNT_BYTES``, as the register map defines them.
+otherwise. The job's row writes are counted in ``COUNT_ROWS_WRITTEN``, its
+gradient and row reads in ``COUNT_BYTES`` and its waits for the reorder
+buffers in ``COUNT_STALLS``, as the register map defines them.
 Its reads are never looked up or coalesced, so they add nothing to
 ``COUNT_HITS`` or ``COUNT_COALESCED``. A valid scatter-add job
 of zero bags reads and writes nothing and commits at the descriptor check,
