@@ -1102,12 +1102,12 @@ An error on a row or gradient read is reported (flagged or aborting, and
 logged) when the read is released in the port's issue order, as in a gather
 job, and a read of a job that is already aborted at that point is discarded
 without a report. An error response that arrives after the abort has taken
-effect is therefore never logged. For a software abort that is any response
-after the APB write to ``ABORT_JOB`` or ``ABORT_QUEUE`` has completed, and
-for an abort by the abort rule any response after an APB read has returned
-the log entry of the error that aborted the job. An error response that
-arrives earlier may be logged or not, depending on when the reads ahead of it
-in the port are released.
+effect is therefore never logged. For a software abort this covers every
+response after the APB write to ``ABORT_JOB`` or ``ABORT_QUEUE`` has
+completed, and for an abort by the abort rule every response after an APB
+read has returned the log entry of the error that aborted the job. An error
+response that arrives earlier may be logged or not, depending on when the
+reads ahead of it in the port are released.
 
 Completion and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
