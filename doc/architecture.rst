@@ -529,7 +529,8 @@ The last response of a row pulses the written status to the update table,
 which frees the closing entry, so an occurrence waiting on that row goes on to
 read it again. The response also counts the row in ``COUNT_ROWS_WRITTEN``. An
 error response on either burst is logged with the row's address, read from a
-64-entry RAM kept for that purpose, and makes the job's status WRITE_ERROR.
+64-entry RAM kept for that purpose, and makes the job's status WRITE_ERROR
+unless the job is aborted.
 
 A row is dropped instead of written when its opening read failed, when no
 occurrence updated it, or when its job was aborted before its first write
