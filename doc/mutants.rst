@@ -137,6 +137,23 @@ new lines. M63 (``group.valid = 2'b01`` on a range abort of the second index)
 left the table, because the staged group now takes its valid bits from one
 expression and that line is gone, so the fourth draw keeps 11 rows.
 
+Rows that moved or came back
+----------------------------
+
+No row has been redrawn and no fault rewritten. When a unit was split or a
+select moved into a shared module, the row followed its line with the same
+operator change: M09 and M56 into ``mk_job_engine_completion``, M17 into
+``mk_fp_normalize``, M62 into ``mk_index_streamer_range``, and M51 and M64 to
+M66 to new line numbers. Two rows left the table because their logic was
+removed, M60 with the empty-bag queue of the reduction datapath and M63 with
+the single-index valid of the staged group.
+
+M49 also left the table, when the empty-bag valid joined the writer's wake
+term, although its line was only extended and the drain terms it mutated are
+still in the design. Under the rule above that was wrong, so its fault came
+back as M73, an extra row on the line as it now stands. M49 keeps its id and
+stays out of the table, so that no id is given twice.
+
 Operators
 ---------
 
@@ -232,8 +249,10 @@ The table
 
 The first line of the file marks the rows as deliberate test bugs. The table
 is committed before a row is run. A row leaves it only if its mutant does not
-build or its line is gone, and only in a reviewed edit. At most two rows are
-waived.
+build or the logic of its line is removed from the design, and only in a
+reviewed edit. A line that is rewritten but still does the same job is not
+gone: the row follows it, and the fault is put on the term of the new line
+that does what the old one did. At most two rows are waived.
 
 Running
 -------
@@ -310,8 +329,9 @@ makes the row an error.
 A waived row is not run, but its line must still be there. Rows that are
 pending, or whose test is listed in ``dv/known_failures.txt``, are reported and
 not run.
-The run prints one line a mutant, ends with ``N passed, N failed`` and exits
-with 1 on any failure.
+The run prints one line a mutant, then the count of its rows by result
+(killed, equivalent, waived, pending and any failure), and ends with ``N
+passed, N failed``. It exits with 1 on any failure.
 
 Results
 -------
@@ -342,6 +362,7 @@ minute each, builds included. M46 sets ``qacceptn`` in the same unreachable
 ``default`` branch as M13, and both are proved equivalent from reset, so M13
 no longer takes a waiver. M50 is killed by ``qchannel``. M49 survived it and
 was waived, until its line changed (see below) and the row left the table.
+Its fault is back as M73.
 
 The unit rows of the third draw took these times per row, builds included, on
 the shared machine: ``row_cache`` 14 to 18 minutes, ``reduce`` 16 minutes,
@@ -472,15 +493,15 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 0
      - M22 equivalent
    * - ``mk_emb`` (top level)
-     - 1
+     - 2
      - 0
      - 1
-     -
+     - M73 equivalent
    * - All
-     - 34
+     - 35
      - 35
      - 63
-     - 4 equivalent and 2 waived
+     - 5 equivalent and 2 waived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -685,12 +706,53 @@ same cycle. The writer's busy flag, which the power controller ORs with the wake
 term, already held both drain valids, so the enable could not change and no
 test could see the mutant, and the row was waived. When empty bags were given
 their own path to the writer, the valid of that path joined the same wake
-term, so the drawn line no longer exists and the row left the table, as the
-drawing rules allow for a line that is gone.
+term, and the row left the table as if its line were gone.
+
+M73 puts the fault of M49 back on the current line, so the output writer is
+woken by the empty-bag valid or by both drain valids at once. The wake term
+feeds only the power controller, which ORs it with the writer's busy flag. That
+flag already holds all three valids, so no unit enable can change. The row was
+not run against ``qchannel``, which M49 survived, and is proved with a miter
+instead.
+
+``formal/emb/wake_miter.sby`` reads the original and the mutated ``mk_emb``
+with their whole hierarchy, each from its own copy of ``rtl/``. In both, yosys
+``expose -evert`` cuts out every unit instance except the power controller,
+the clock gates included. The inputs of a cut instance become outputs of the
+design and its outputs become inputs. The miter gives both designs the same
+inputs and compares every output, the top-level ports and the cut ports alike.
+A unit that sees the same inputs in both designs gives both the same outputs,
+so the cut is sound. What is left is the glue of ``mk_emb`` and the two power
+controllers, which start from the state after one simulated reset edge. The
+miter assumes that the writer's ``busy`` is high in every cycle in which its
+``drain0.bag_valid``, ``drain1.bag_valid`` or ``empty_bags.header_valid`` is,
+and under that assumption ``abc pdr`` proves that every output agrees in every
+cycle. Slang cannot leave a unit with interface ports as a black box, so the
+whole hierarchy is read with ``--keep-hierarchy``, which its help calls
+experimental. If one of the three valids is renamed, yosys stops on the
+missing wire and the row is an error.
+
+The assumption is shown by task ``busy_while_offered`` of
+``formal/out_writer/out_writer.sby``. The task cuts every register and latch of
+the original ``mk_out_writer`` into a free value, so the property is proved in
+every state, reached or not, and the gated clock of the dividers needs no
+model.
+
+The proofs fail on planted faults, each applied to a copy. The miter fails 19
+cycles after reset, once the idle count has run out, in three cases: the wake
+of port 0 needs both its header and its record valid, the control manager is
+enabled only with both the job engine and the streamer, or M73 is run without
+its assumption. It fails one cycle after reset, on ``qactive``, when the busy
+term of the index streamer needs both its busy and its outstanding flag. The
+task fails in its first step when the writer's ``busy`` leaves out
+``drain1.bag_valid``. ``run.py --jobs 2 --ids M73`` proved the row in 127
+seconds of wall-clock time at a load average of about 16. The miter took 117
+seconds, most of them in reading the two designs, and the task 8 seconds. The
+miter's yosys takes about 2 GB.
 
 M60 queued an empty bag in the reduction datapath on any accumulator claim. Empty
 bags no longer reach the ports, so the empty-bag queue and its line were
-removed, and the row left the table for the same reason.
+removed, and the row left the table with it.
 
 M13 and M46 set ``qdeny`` and ``qacceptn`` in the ``default`` branch of the
 Q-Channel state machine. The state register holds three states in two bits, is
