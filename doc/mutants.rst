@@ -320,10 +320,12 @@ When eqy cannot decide a unit, a row may name a SymbiYosys miter instead. The
 script ``SCRIPT`` reads the original unit from ``rtl/`` and the mutated one
 from ``$MUTANT_COPY``, which ``run.py`` sets to the row's copy, and it must
 read the row's file from there. It proves the outputs of the two equal from
-reset under an assumption about the unit's inputs. The assumption must be a
-property of the original design, and task ``TASK`` of the proof ``PROOF``
-proves it. The miter runs first and the task after it, and the row is
-equivalent only if both report ``PASS``. A failed, undecided or timed-out run
+reset, or from any starting state that the two share, under an assumption about
+the unit's inputs if it needs one. The assumption must be a property of the
+original design, and task ``TASK`` of the proof ``PROOF`` proves it. The miter
+runs first and the task after it, and the row is equivalent only if both
+report ``PASS``. A row whose miter needs no assumption names no task, and its
+miter alone must report ``PASS``. A failed, undecided or timed-out run
 makes the row an error.
 
 A waived row is not run, but its line must still be there. Rows that are
@@ -426,7 +428,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 5
      - 8
      - 12
-     - M64 waived
+     - M64 equivalent
    * - ``job_engine``
      - 3
      - 5
@@ -501,7 +503,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 35
      - 35
      - 63
-     - 5 equivalent and 2 waived
+     - 6 equivalent and 1 waived
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -764,15 +766,41 @@ M64 loads the group stage register ``stage_q`` whenever the stage is free,
 instead of only when a group is loaded. In the cycles that differ,
 ``stage_valid`` falls. Every reader of ``stage_q`` (the port queues, the
 headers, ``seen`` and ``job_done``) is qualified by ``stage_valid``, which
-rises only in a cycle that loads ``stage_q``, so no port can tell. The eqy run
-from reset over ``mk_index_streamer_scatter`` takes every output of the unit,
-because all of them but ``range_slot`` lie behind ``stage_q``. The cone holds
-the gated clock of the reciprocal divider, so the run above stops with an error.
-With sby's multiclock model and eqy's x propagation off, set by hand, the first
-output partition ran for over 20 minutes in ``abc pdr`` without a result (and
-as long again with ``scorr`` ahead of ``pdr``), because the queue and bag
-storage that reset leaves unknown starts at independent values in the two
-designs. The row is waived, which is the second waiver of the table.
+rises only in a cycle that loads ``stage_q``, so no port can tell. eqy from
+reset did not prove this. The cone holds the gated clock of the reciprocal
+divider, and with sby's multiclock model set by hand, ``abc pdr`` ran for over
+20 minutes on the first output partition without a result, because the queue
+and bag storage that reset leaves unknown starts at independent values in the
+two designs. The row was waived until it was proved with a miter.
+
+``formal/index_streamer/stage_miter.sby`` holds the original and the mutated
+``mk_index_streamer_scatter`` with the same inputs, and both start in the same
+state, including the storage that reset leaves alone. The two units hold the
+same registers, so every run of the mutant is a run of the original from the
+same starting state. ``rst_n`` is a free input, so the proof covers the cycles
+before reset too. By induction of depth one with smtbmc and bitwuzla, the
+miter proves that every register other than ``stage_q`` agrees
+(``state_agrees``), that ``stage_q`` agrees whenever ``stage_valid`` is set
+(``valid_stage_agrees``) and that every output agrees (``outputs_agree``). It
+needs no assumption about the unit's inputs, so the row names no task. The
+divider result is cut in both units and driven from one free value, because
+sby has no model of the gated clock outside its multiclock mode. The cut is
+sound because a divider depends only on its starting state, which the two
+share, and on its divisor and clock enable, which the miter proves equal
+(``divider_inputs_agree``). The storage is mapped to registers for the proof,
+without which the induction did not finish in 600 seconds.
+
+The miter fails on planted faults, each applied to a copy. With ``stage_q``
+also loaded while the stage is valid, ``valid_stage_agrees`` fails, and a
+bounded run from reset finds different outputs seven cycles after reset. A
+divided bag that takes the inverted reciprocal breaks ``state_agrees``, and a
+header that carries the bag number plus one breaks ``outputs_agree``. With
+``holds`` also raised by ``stage_q.bag_end``, a reader not qualified by
+``stage_valid``, in both the original and M64's copy, ``outputs_agree`` fails.
+Loading ``stage_q`` on ``stage_load`` alone is proved equivalent, because the
+range stage takes indices only while the group stage is free. ``run.py --jobs
+2 --ids M64`` proved the row in 31 seconds of wall-clock time at a load average
+of about 15.
 
 M72 resets the pairwise age bits of the update table to 0 instead of 1. An age
 bit orders two destinations by their last open or join. The age order chooses

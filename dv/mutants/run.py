@@ -24,7 +24,7 @@ MAX_WAIVED = 2
 KILL = re.compile(r"%Fatal:|Assertion failed in|^FAIL ", re.MULTILINE)
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s*(.*)$")
 EQUIVALENT = re.compile(r"^equivalent: eqy on (\w+), outputs? ([\w.]+(?: [\w.]+)*)$")
-MITER = re.compile(r"^equivalent: sby miter (\S+\.sby), given task (\w+) of (\S+\.sby)$")
+MITER = re.compile(r"^equivalent: sby miter (\S+\.sby)(?:, given task (\w+) of (\S+\.sby))?$")
 
 
 def read_table():
@@ -283,7 +283,7 @@ def run_sby(command, log, env, timeout):
 
 def run_miter(row, build, env, timeout):
     # The mutated unit against the original in a miter that assumes what a task of the enclosing
-    # unit's proof shows of the original. Both proofs must pass.
+    # unit's proof shows of the original, if it assumes anything. Both proofs must pass.
     start = time.monotonic()
     copy = build / "mutants" / row["id"]
     match = MITER.match(row["status"])
@@ -300,12 +300,13 @@ def run_miter(row, build, env, timeout):
     env = dict(env, MUTANT_COPY=str(copy))
     problem = run_sby(["sby", "-f", "-d", str(copy / "miter"), miter], copy / "miter.log", env,
                       timeout)
-    if problem is None:
+    if problem is None and task is not None:
         problem = run_sby(["sby", "-f", "--prefix", str(copy / "proof"), proof, task],
                           copy / "proof.log", env, timeout)
     if problem is not None:
         return row, "error", f"{time.monotonic() - start:.0f} s, {problem}"
-    return row, "equivalent", f"{time.monotonic() - start:.0f} s, sby proved the miter and {task}"
+    proved = "the miter" if task is None else f"the miter and {task}"
+    return row, "equivalent", f"{time.monotonic() - start:.0f} s, sby proved {proved}"
 
 
 def main():
