@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import contextlib
 import fnmatch
 import functools
 import hashlib
@@ -36,21 +37,27 @@ OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 RUNTIME_TOP = "runtime_stub"
 TIMES = ROOT / "dv" / "times.txt"
 JOBSERVER = re.compile(r"--jobserver-auth=fifo:(\S+)")
+BIDS = "MK_SLOT_BIDS"
 
 
 class Slots:
     """Process slots taken from a make jobserver, the calling make's or one of our own."""
 
-    def __init__(self, jobs, ordered=False):
+    def __init__(self, jobs):
         self.lock = threading.Lock()
-        self.ordered = ordered
-        self.turn = threading.Condition()
-        self.tickets = 0
-        self.serving = 0
         self.implicit = True
         self.folder = None
         self.fd = None
         self.env = dict(os.environ)
+
+        # The runners of one make ci each post the chain of the job they wait to start, and a
+        # free slot goes to the longest, so that the test and mutant runners share the slots
+        # as one schedule would.
+        self.bids = os.environ.get(BIDS)
+        self.posted = None
+        self.held_back = False
+        if self.bids:
+            os.makedirs(self.bids, exist_ok=True)
         flags = os.environ.get("MAKEFLAGS", "")
         match = JOBSERVER.search(flags)
         if match:
@@ -77,11 +84,48 @@ class Slots:
         self.env["MAKEFLAGS"] = " ".join(
             options + [f"-j{jobs}", f"--jobserver-auth=fifo:{path}"] + words[split:])
 
-    def try_acquire(self):
+    def bid(self, chain):
+        """Post the chain of the job that waits for a slot, or None when none waits."""
+        if not self.bids or chain == self.posted:
+            return
+        path = os.path.join(self.bids, str(os.getpid()))
+        if chain is None:
+            with contextlib.suppress(FileNotFoundError):
+                os.unlink(path)
+        else:
+            temporary = f"{path}.new"
+            with open(temporary, "w") as handle:
+                handle.write(f"{chain:.1f}\n")
+            os.replace(temporary, path)
+        self.posted = chain
+
+    def outbid(self, chain):
+        if not self.bids or chain is None:
+            return False
+        for name in os.listdir(self.bids):
+            if not name.isdigit() or int(name) == os.getpid():
+                continue
+            try:
+                with open(os.path.join(self.bids, name)) as handle:
+                    value = float(handle.read())
+                os.kill(int(name), 0)
+            except (OSError, ValueError):
+                continue
+            if value > chain:
+                return True
+        return False
+
+    def try_acquire(self, chain=None):
+        """A slot, or None. Given the chain of the job to start, a slot of the jobserver is
+        taken only when no other runner of make ci waits with a longer one."""
         with self.lock:
+            self.held_back = False
             if self.implicit:
                 self.implicit = False
                 return b""
+            if self.outbid(chain):
+                self.held_back = True
+                return None
             try:
                 token = os.read(self.fd, 1)
             except BlockingIOError:
@@ -95,23 +139,6 @@ class Slots:
                 return token
             select.select([self.fd], [], [], 0.1)
 
-    def acquire(self):
-        if not self.ordered:
-            return self.wait()
-
-        # waiting threads are served in the order they asked
-        with self.turn:
-            ticket = self.tickets
-            self.tickets += 1
-            while self.serving != ticket:
-                self.turn.wait()
-        try:
-            return self.wait()
-        finally:
-            with self.turn:
-                self.serving += 1
-                self.turn.notify_all()
-
     def release(self, token):
         with self.lock:
             if token == b"":
@@ -120,6 +147,7 @@ class Slots:
                 os.write(self.fd, token)
 
     def close(self):
+        self.bid(None)
         os.close(self.fd)
         if self.folder is not None:
             shutil.rmtree(self.folder, ignore_errors=True)
@@ -511,19 +539,18 @@ def read_times(path):
     return times
 
 
-def schedule(jobs, width):
-    """Jobs ordered by the expected time from their start to the end of the jobs that wait for
-    them, where those jobs count as spread over every slot when that is longer."""
-    expected = read_times(TIMES)
-
+def expected_seconds(job, table):
     # a proof task missing from the table is taken as long, so that it never starts last
-    def seconds(job):
-        if job_name(job) in expected:
-            return expected[job_name(job)]
-        if isinstance(job, Build):
-            return 60.0
-        return 300.0 if job.groups[0] == "formal" else 5.0
+    if job_name(job) in table:
+        return table[job_name(job)]
+    if isinstance(job, Build):
+        return 60.0
+    return 300.0 if job.groups[0] == "formal" else 5.0
 
+
+def chains(jobs, width, seconds):
+    """The expected time from each job's start to the end of the jobs that wait for it, where
+    those jobs count as spread over every slot when that is longer."""
     held = {job: [] for job in jobs}
     for job in jobs:
         for other in job.after:
@@ -538,10 +565,92 @@ def schedule(jobs, width):
                                             + [sum(seconds(other) for other in later) / width])
         return chain[job]
 
-    return sorted(jobs, key=length, reverse=True)
+    for job in jobs:
+        length(job)
+    return chain
 
 
-def run_jobs(jobs, slots, timeout, log_dir, report):
+def schedule(jobs, width):
+    """Jobs ordered by their expected chain, longest first, and the chains."""
+    table = read_times(TIMES)
+    chain = chains(jobs, width, lambda job: expected_seconds(job, table))
+    return sorted(jobs, key=chain.get, reverse=True), chain
+
+
+class Row:
+    """A mutant row as the plan sees it: one slot for its expected time."""
+
+    def __init__(self, name, seconds):
+        self.name = name
+        self.seconds = seconds
+        self.after = []
+
+
+def mutant_rows(build_dir):
+    result = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "run.py"), "--list",
+                             "--build", str(build_dir)], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"the mutant runner listed no rows: {result.stdout}{result.stderr}")
+    rows = {}
+    for line in result.stdout.splitlines():
+        words = line.split()
+        if words[:1] != ["queue"]:
+            continue
+        rows[words[1]] = Row(words[1], float(words[3]))
+        if words[4:5] == ["after"]:
+            rows[words[1]].after.append(rows[words[5]])
+    return list(rows.values())
+
+
+def plan(jobs, harness, rows, width):
+    """The expected course of make ci on width slots: the harness build alone, then the test
+    runner's jobs and the mutant rows, each runner in its own order, and at each free slot the
+    one of the two heads with the longer chain. Every job but the harness holds one slot."""
+    table = read_times(TIMES)
+    seconds = {job: expected_seconds(job, table) for job in jobs}
+    seconds.update({row: row.seconds for row in rows})
+    first = table.get("harness", seconds[harness]) if harness is not None else 0.0
+
+    # make ci has built the harness before the runners start
+    jobs = [job for job in jobs if job is not harness]
+    seconds.pop(harness, None)
+    chain = chains(jobs, width, seconds.get)
+    chain.update(chains(rows, width, seconds.get))
+    lists = [sorted(jobs, key=chain.get, reverse=True), list(rows)]
+
+    ended, running, course = {harness}, [], []
+    now, free = first, width
+    while any(lists) or running:
+        while free:
+            heads = []
+            for waiting in lists:
+                head = next((job for job in waiting if all(other in ended for other in job.after)),
+                            None)
+                if head is not None:
+                    heads.append((chain[head], waiting, head))
+            if not heads:
+                break
+            _, waiting, job = max(heads, key=lambda head: head[0])
+            waiting.remove(job)
+            running.append((now + seconds[job], job))
+            course.append((now, now + seconds[job], job.name if isinstance(job, Row)
+                           else job_name(job)))
+            free -= 1
+        if not running:
+            raise RuntimeError("jobs wait for others that are not planned")
+        running.sort(key=lambda item: item[0])
+        now, job = running.pop(0)
+        ended.add(job)
+        free += 1
+
+    # the longest path through the jobs that wait for others, as if slots were unlimited
+    total = first * width + sum(seconds.values())
+    critical = first + max(list(chains(jobs, float("inf"), seconds.get).values())
+                           + list(chains(rows, float("inf"), seconds.get).values()))
+    return course, now, total, critical, first
+
+
+def run_jobs(jobs, chain, slots, timeout, log_dir, report):
     """Start jobs in list order once what they wait for has finished, one slot each."""
     waiting = list(jobs)
     done = queue.Queue()
@@ -573,22 +682,29 @@ def run_jobs(jobs, slots, timeout, log_dir, report):
                     job.finished = True
                     report(job)
                     continue
-                token = slots.try_acquire()
+                token = slots.try_acquire(chain[job])
                 if token is None:
                     starved = True
+                    slots.bid(chain[job])
                     break
                 waiting.remove(job)
                 running += 1
                 job.started = time.monotonic() - begin
                 threading.Thread(target=work, args=(job, token), daemon=True).start()
 
+            if not starved:
+                slots.bid(None)
             if waiting and not running and not starved:
                 raise RuntimeError("jobs wait for builds that are not scheduled")
 
             # Wake on a finished job or, while a job waits for a slot, on a free one. The
             # makes below block on the jobserver, so polling it would lose every slot to them.
+            # A free slot left to a longer job of the other runner is looked at again shortly.
             if done.empty():
-                select.select([wake_read] + ([slots.fd] if starved else []), [], [], 1.0)
+                if starved and slots.held_back:
+                    select.select([wake_read], [], [], 0.05)
+                else:
+                    select.select([wake_read] + ([slots.fd] if starved else []), [], [], 1.0)
             while not done.empty():
                 os.read(wake_read, 1)
                 job = done.get()
@@ -609,6 +725,11 @@ def main():
                         help="names or glob patterns, matched against a test, its variant or its unit")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
+    parser.add_argument("--plan", action="store_true",
+                        help="print the expected start and end of each job under make ci, from "
+                        "the table of times, and stop")
+    parser.add_argument("--mutants", action="store_true",
+                        help="with --plan, add the rows of the mutant runner")
     parser.add_argument("--runtime", default="",
                         help="folder of runtime objects already built by another run, which "
                         "also keeps the unit testbench objects of every run given the folder")
@@ -648,12 +769,6 @@ def main():
         for test in tests:
             print(test.name)
         return 0
-    log_dir.mkdir(parents=True, exist_ok=True)
-    if args.coverage:
-        folder = build_dir / "coverage"
-        folder.mkdir(parents=True, exist_ok=True)
-        (folder / "runs.txt").write_text("".join(
-            f"{test.name} {test.coverage.name}\n" for test in tests if test.coverage is not None))
 
     needed = set()
     pending = [job for test in tests for job in test.after]
@@ -664,6 +779,25 @@ def main():
             pending += job.after
     builds = [build for build in harness_builds + ([runtime_job] if runtime_job else []) + builds
               if build in needed]
+
+    if args.plan:
+        harness_build = next((build for build in harness_builds if build in needed), None)
+        rows = mutant_rows(build_dir) if args.mutants else []
+        course, finish, total, critical, first = plan(builds + tests, harness_build, rows, args.jobs)
+        print(f"{0:6.0f} {first:6.0f}  harness (every slot)")
+        for start, end, name in course:
+            print(f"{start:6.0f} {end:6.0f}  {name}")
+        print(f"{len(course) + 1} jobs, {total:.0f} s of job time, critical path {critical:.0f} s, "
+              f"bound {max(critical, total / args.jobs):.0f} s, planned end {finish:.0f} s "
+              f"on {args.jobs} slots")
+        return 0
+
+    log_dir.mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        folder = build_dir / "coverage"
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "runs.txt").write_text("".join(
+            f"{test.name} {test.coverage.name}\n" for test in tests if test.coverage is not None))
 
     counts = {"passed": 0, "failed": 0, "expected": 0}
 
@@ -691,7 +825,7 @@ def main():
     # the longest chains start first, and the times of this run are left for the next table
     slots = Slots(args.jobs)
     try:
-        run_jobs(schedule(builds + tests, args.jobs), slots, args.timeout, log_dir, report)
+        run_jobs(*schedule(builds + tests, args.jobs), slots, args.timeout, log_dir, report)
     finally:
         slots.close()
     timed = sorted((job for job in builds + tests if job.seconds), key=lambda job: -job.seconds)
