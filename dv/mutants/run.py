@@ -7,6 +7,7 @@ import json
 import os
 import pathlib
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -14,7 +15,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import TIMES, Slots, read_times, runtime_build  # noqa: E402
+from run_tests import BIDS, TIMES, Row, Slots, chains, read_times, runtime_build  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -318,6 +319,8 @@ def main():
                         help="seconds for the build of a mutant's test or its eqy proof")
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    parser.add_argument("--list", action="store_true",
+                        help="print the rows to run in start order with their expected seconds")
     parser.add_argument("--record", action="store_true",
                         help="write killed or survived into rows whose status is blank")
     args = parser.parse_args()
@@ -373,7 +376,8 @@ def main():
         queue.append(row)
 
     # The longest rows start first, except that the first row of each test goes ahead of the
-    # test's other rows, so that they find the objects it compiled.
+    # test's other rows. These wait until it has ended, so that they copy the objects it
+    # compiled instead of compiling the same ones beside it.
     expected = read_times(TIMES)
     queue.sort(key=lambda row: -expected.get(row["id"], 60.0))
     firsts = {}
@@ -381,45 +385,94 @@ def main():
         if not row["status"].startswith("equivalent"):
             firsts.setdefault(row["test"], row["id"])
     queue.sort(key=lambda row: firsts.get(row["test"], row["id"]) != row["id"])
+    after = {row["id"]: firsts[row["test"]] for row in queue
+             if not row["status"].startswith("equivalent") and firsts[row["test"]] != row["id"]}
+    if args.list:
+        for row in queue:
+            print(f"queue {row['id']} {row['test']} {expected.get(row['id'], 60.0):.0f}"
+                  + (f" after {after[row['id']]}" if row["id"] in after else ""))
+        return 0
 
-    # every mutant in its own copy, each holding one slot of the jobs in queue order, and the
-    # Verilator runtime objects built once for all of them
-    slots = Slots(args.jobs, ordered=True)
+    # every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
+    # objects built once for all of them
+    slots = Slots(args.jobs)
     runtime = runtime_build(build / "mutants" / "runtime")
+    seconds = {}
 
-    def run_row(row):
-        token = slots.acquire()
+    # A row's chain, which it bids for a slot against the test runner under make ci, counts the
+    # rows that wait for it. The copies' own runners take no part in the bids.
+    plan = {row["id"]: Row(row["id"], expected.get(row["id"], 60.0)) for row in queue}
+    for name, first in after.items():
+        plan[name].after.append(plan[first])
+    chain = chains(list(plan.values()), args.jobs, lambda job: job.seconds)
+    chain = {name: chain[job] for name, job in plan.items()}
+    env = {name: value for name, value in slots.env.items() if name != BIDS}
+
+    def run_row(row, token):
+        start = time.monotonic()
         try:
             if MITER.match(row["status"]):
-                return run_miter(row, build, slots.env, args.build_timeout)
-            if row["status"].startswith("equivalent"):
-                return run_equivalence(row, build, slots.env, args.build_timeout)
-            return run_mutant(row, build, slots.env, args.timeout, args.build_timeout, args.keep,
-                              tests[row["test"]], runtime.log.parent)
+                result = run_miter(row, build, env, args.build_timeout)
+            elif row["status"].startswith("equivalent"):
+                result = run_equivalence(row, build, env, args.build_timeout)
+            else:
+                result = run_mutant(row, build, env, args.timeout, args.build_timeout,
+                                    args.keep, tests[row["test"]], runtime.log.parent)
+            return result + (time.monotonic() - start,)
         finally:
             slots.release(token)
 
     try:
         if any(not row["status"].startswith("equivalent") for row in queue):
-            token = slots.acquire()
+            token = slots.wait()
             try:
-                runtime.run(slots.env)
+                runtime.run(env)
             finally:
                 slots.release(token)
+
+        # rows start in queue order as slots free up, each once the row it waits for has ended
+        waiting, running, ended = list(queue), set(), set()
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(queue))) as pool:
-            futures = [pool.submit(run_row, row) for row in queue]
-            for future in concurrent.futures.as_completed(futures):
-                row, outcome, detail = future.result()
-                outcomes[row["id"]] = outcome
-                if outcome in ("killed", "equivalent"):
-                    passed += 1
-                else:
-                    failed += 1
-                location = f"{row['file']}:{row['line']}"
-                print(f"{row['id']}  {outcome:10} {row['test']:18} {location} ({detail})",
-                      flush=True)
+            while waiting or running:
+                starved = False
+                for row in list(waiting):
+                    if row["id"] in after and after[row["id"]] not in ended:
+                        continue
+                    token = slots.try_acquire(chain[row["id"]])
+                    if token is None:
+                        starved = True
+                        slots.bid(chain[row["id"]])
+                        break
+                    waiting.remove(row)
+                    running.add(pool.submit(run_row, row, token))
+                if not starved:
+                    slots.bid(None)
+
+                # wake on a free slot while a row waits for one, else look again shortly
+                ready = [slots.fd] if starved and not slots.held_back else []
+                select.select(ready, [], [], 0.1 if ready or not starved else 0.05)
+                finished = [future for future in running if future.done()]
+                for future in finished:
+                    running.remove(future)
+                    row, outcome, detail, seconds[row["id"]] = future.result()
+                    ended.add(row["id"])
+                    outcomes[row["id"]] = outcome
+                    if outcome in ("killed", "equivalent"):
+                        passed += 1
+                    else:
+                        failed += 1
+                    location = f"{row['file']}:{row['line']}"
+                    print(f"{row['id']}  {outcome:10} {row['test']:18} {location} ({detail})",
+                          flush=True)
     finally:
         slots.close()
+
+    # the row times of this run, in the form of the table of expected times
+    if seconds:
+        (build / "mutants").mkdir(parents=True, exist_ok=True)
+        (build / "mutants" / "times.txt").write_text("".join(
+            f"{name} {value:.0f}\n" for name, value in sorted(seconds.items(),
+                                                              key=lambda item: -item[1])))
 
     if args.record:
         for row in rows:
