@@ -22,15 +22,21 @@ ELAB_CHECKS := hierarchy -check; proc; \
 LINT_JOBS := $(foreach top,$(TOPS),$(foreach build,design simulation asap7,lint/$(top)/$(build)))
 ELAB_JOBS := $(foreach top,$(TOPS),$(foreach build,slang design asap7,elab/$(top)/$(build)))
 
-.PHONY: ci checks lint elab lint-done elab-done test coverage mutants model formal clean
+.PHONY: ci checks harness lint elab lint-done elab-done test coverage mutants model formal clean
 
 # One make runs every check, and the test and mutant runners take their processes from its
-# jobserver, so lint, elab and every Verilator build share the JOBS slots. The runners start
-# first because the top-level harness build is the longest single chain.
+# jobserver, so lint, elab and every Verilator build share the JOBS slots. The top-level
+# harness build is the longest chain, so under make ci the runners start only after it. Lint,
+# elab and the models run beside its verilation, and its compile then takes every slot they
+# leave instead of sharing them with the proof tasks and the mutant copies. The two runners
+# then bid for each free slot with the expected chain of their next job (MK_SLOT_BIDS).
 ci:
-	+@MK_CI_START=$$(date +%s) $(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks
+	+@rm -rf $(abspath $(BUILD))/bids; MK_CI_START=$$(date +%s) MK_SLOT_BIDS=$(abspath $(BUILD))/bids \
+	  $(MAKE) --no-print-directory --keep-going -j$(JOBS) --output-sync=target checks HARNESS_FIRST=harness
 
 checks: test mutants model lint-done elab-done
+
+test mutants: | $(HARNESS_FIRST)
 
 # each step reports its own time and, under make ci, when it ended
 STEP_START = start=$$(date +%s)
@@ -70,6 +76,12 @@ elab/%/asap7:
 	@mkdir -p $(BUILD)/elab
 	@yosys -q -l $(BUILD)/elab/$*_asap7.log \
 	  -p 'read_slang --keep-hierarchy --top $* $(FILES_asap7) $(BLACKBOXES); $(ELAB_CHECKS)'
+
+# The harness with coverage, as the test runner builds it. A failed build does not hold back
+# the runners, because the test runner builds it again and fails every top-level test.
+harness:
+	+@$(STEP_START); $(MAKE) --no-print-directory tb BUILD=$(abspath $(BUILD)) TB_COVERAGE=1 \
+	  || echo "harness: build failed"; $(STEP_END)
 
 # every test and unit bench runs with coverage and the check named coverage ends the run
 test:
