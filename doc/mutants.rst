@@ -243,8 +243,12 @@ into ``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else
 the nearest line that still holds the old text), applies the change and runs
 the row's test through ``dv/run_tests.py`` inside the copy. Rows start longest
 first by the times in ``dv/times.txt``, except that the first row of each test
-goes ahead of the test's other rows, because the copies of one unit testbench
-share the compiled objects that do not depend on the mutated line. The variants of a
+goes ahead of the test's other rows, and these start only when it has ended,
+because the copies of one unit testbench share the compiled objects that do not
+depend on the mutated line. Under ``make ci`` the rows start after the
+top-level harness build. ``--list`` prints the rows in start order with their
+expected times, and each run writes the times of its rows to
+``BUILD/mutants/times.txt``. The variants of a
 unit test run one after another, each with both seeds, until one of them kills
 the mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named
 rows. Each test run has ``--timeout`` seconds, and the build of a row's test or

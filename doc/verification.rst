@@ -2008,20 +2008,45 @@ make with ``JOBS`` processes. The test runner (``dv/run_tests.py``) and the
 mutant runner take their processes from the jobserver of that make, and so do
 the compiles of the Verilator builds below them.
 
+The top-level harness build with coverage is the longest chain of the run,
+because every top-level test and the coverage check wait for it. ``make ci``
+therefore builds it first (step ``harness``) and starts the two runners only
+when it has ended. Its verilation is one process, and lint, elab and the
+models run beside it. Its compile then takes every slot that they leave, and
+shares none with the proof tasks or the mutant copies. A failed harness build
+does not hold back the runners. The test runner builds it again and reports
+every top-level test as failed.
+
 The test runner starts the job with the longest expected chain first. A job's
 chain is its own expected time plus the longer of the longest chain among the
 jobs that wait for it and the total expected time of those jobs divided by
-``JOBS``. The top-level harness build therefore starts first, then the longest
-proof tasks and unit testbench builds, and the short runs fill the slots at
-the end. The expected times are read from ``dv/times.txt``, which gives the
-seconds of each long entry and of each build (``build`` and the build's name)
-in an earlier run. A build that is not listed counts as 60 seconds, a proof
-task as 300 seconds, so that a new task never starts last, and any other entry
-as 5 seconds. Every run writes its own times to ``BUILD/times.txt`` in the
-same form. The table is refreshed from a run in an empty build folder (as in
-``.ci/run``), because a build that was up to date takes no time. The
-runner prints each build (``BUILT``) and each entry with its time and the
-second of the run at which it started.
+``JOBS``. The longest proof tasks and unit testbench builds therefore start
+first, and the short runs fill the slots at the end. The mutant runner starts
+its rows longest first, in the same slots. Under ``make ci`` the two runners
+bid for every free slot. Each writes the chain of the job it waits to start to
+a file of its own in ``BUILD/bids``, and a runner takes a slot from the
+jobserver only when no other runner that is still alive waits with a longer
+chain. A runner always uses the slot that make gave it. The expected times are
+read from ``dv/times.txt``, which gives the seconds of each long entry, each
+build (``build`` and the build's name) and each mutant row in an earlier run,
+and the time of the ``harness`` step. A build or a mutant row that is not
+listed counts as 60 seconds, a proof task as 300 seconds, so that a new task
+never starts last, and any other entry as 5 seconds. Every run writes its own
+times to ``BUILD/times.txt``, and the mutant runner to
+``BUILD/mutants/times.txt``, in the same form. The table is refreshed from a
+run in an empty build folder (as in ``.ci/run``), because a build that was up
+to date takes no time. The runners print each build (``BUILT``), each entry and
+each row with its time.
+
+``dv/run_tests.py --coverage --plan --mutants`` prints the expected course of
+``make ci`` from the table without running anything: the harness alone on every
+slot, then the entries of the test runner and the rows of the mutant runner,
+each runner in its own order, and at each free slot the job with the longer
+chain of the two. Every job but the harness counts as one slot for its
+expected time, although a build takes more slots for its compile. The last
+line gives the total job time, the longest path through the jobs that wait
+for others, the lower bound of the wall time that follows from these two, and
+the planned end.
 
 A mutant's copy of a unit testbench differs from the unmutated one only in the
 few generated C++ files that hold the mutated line. Runs of ``dv/run_tests.py``
@@ -2033,8 +2058,10 @@ and a build whose digests match copies it in and compiles only the rest. M02
 thus copied 30 of the 32 objects of the index streamer's testbench, and its
 build took 4 seconds at two jobs instead of 119. Objects are copied only
 together with both precompiled headers, because make rebuilds every object that
-is older than its precompiled header. The folder takes about 170 MB for each
-testbench. The top-level harness of a copy is built whole, because no run
+is older than its precompiled header. The first row of each unit test runs
+ahead of the test's other rows, and these wait until it has ended, so that
+they copy its objects instead of compiling the same ones beside it. The folder
+takes about 170 MB for each testbench. The top-level harness of a copy is built whole, because no run
 leaves an unmutated harness without coverage to share.
 
 Not covered yet
