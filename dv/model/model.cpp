@@ -165,8 +165,9 @@ JobPrediction JobPrediction::or_aborted() const {
   JobPrediction a = *this;
   a.statuses.clear();
   a.statuses.insert(kStatusAborted);
+  // a write error response never decides the status of an aborted job
   for (uint32_t status : statuses)
-    if (status != kStatusOk && status != kStatusOkFlagged) a.statuses.insert(status);
+    if (status != kStatusOk && status != kStatusOkFlagged && status != kStatusWriteError) a.statuses.insert(status);
   a.flagged_min = 0;
   a.bags_written_min = 0;
   a.outputs.clear();
@@ -455,7 +456,6 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
   p.log_possible = logs;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_errors) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     p.bags_written_min = 0;
@@ -744,7 +744,6 @@ void Model::predict_scatter(JobPrediction& p) const {
   p.bags_written_min = p.bags_written_max = d.bags;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_error) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);
