@@ -730,9 +730,8 @@ void Model::predict_scatter(JobPrediction& p) const {
     s.rows_written_min++;
     s.rows_written_max += row.updates.size();
     if (row.write_error) {
-      // whether a row split at 4 KB logs each failing burst is left open, so both are allowed
-      const uint32_t bursts = row.address / 4096 == (row.address + size - 1) / 4096 ? 1 : 2;
-      const uint32_t most = bursts * static_cast<uint32_t>(row.updates.size());
+      // one entry per failing row write, also for a row split at 4 KB
+      const uint32_t most = static_cast<uint32_t>(row.updates.size());
       p.log_bounded.push_back({{kLogOutputWrite, source, seq, row.address}, 1, most});
       p.write_error_ranges.push_back({row.address, size});
       write_error = true;
