@@ -49,9 +49,13 @@ Env::Env(Harness& harness) : h(harness), model(harness.memory) {
   h.control_read.on_request = [this](const ReadBurst& burst, uint64_t) { on_control_read(burst); };
   h.cycle_hooks.push_back([this] { consume_hook(); });
   h.cycle_hooks.push_back([this] { watch_hook(); });
-  h.control_write.on_address = [this](const AddressChannel& aw, uint64_t) {
+  h.cycle_hooks.push_back([this] { read_hook(); });
+  h.control_write.on_address = [this](const AddressChannel& aw, uint64_t cycle) {
     if (aw.id != 0) return;
     const uint32_t seq = static_cast<uint32_t>(completion_addresses_++);
+    record_address_cycle_[seq] = cycle;
+    auto scatter = scatter_jobs_.find(seq);
+    if (scatter != scatter_jobs_.end()) scatter->second.end_cycle = cycle;
     if (!is_scatter(seq) || !alternatives_.at(seq).front().scatter.active) return;
     const size_t writes = h.row_write[0].outstanding() + h.row_write[1].outstanding();
     const size_t reads = h.row[0].outstanding() + h.row[1].outstanding();
@@ -94,6 +98,12 @@ void Env::write(uint32_t address, uint32_t value, bool expect_error) {
   if (result.error != expect_error)
     fail(format("APB write of 0x%08x to 0x%04x: pslverr %d, expected %d", value, address, result.error,
                 expect_error));
+  if (address == reg::kCountClear && (value & 1) && !result.error) {
+    stall_base_known_ = true;
+    stall_base_ = 0;
+    stall_base_cycle_ = result.end_cycle;
+    stall_bound_ = 0;
+  }
 }
 
 uint64_t Env::read_counter(uint32_t address) {
@@ -127,6 +137,9 @@ void Env::configure(uint32_t sq_log, uint32_t cq_log, bool cache) {
 }
 
 void Env::reset_bookkeeping() {
+  // jobs left unchecked are never counted in the stall bound
+  if (checked_records_ != records_.size() || rung_ != records_.size()) stall_base_known_ = false;
+  epoch_++;
   posted_ = 0;
   rung_ = 0;
   sq_head_seen_ = 0;
@@ -160,6 +173,11 @@ void Env::reset_bookkeeping() {
   watched_entries_.clear();
   error_abort_cycle_.clear();
   error_abort_code_.clear();
+  error_abort_entry_cycle_.clear();
+  split_write_errors_[0].clear();
+  split_write_errors_[1].clear();
+  unstarted_scatter_.clear();
+  record_address_cycle_.clear();
   model.clear_overlay();
 }
 
@@ -388,6 +406,7 @@ uint32_t Env::post(const mk::JobDescriptor& descriptor) {
     if (descriptor.pooling() == mk::kWeightedSum)
       job_arrays_[seq].push_back({descriptor.weight_base + first * 4, (last - first) * 4});
   }
+  if (descriptor.scatter() && p.scatter.active) unstarted_scatter_.insert(seq);
   if (h.verbose) {
     std::string statuses;
     for (uint32_t status : p.statuses) statuses += std::string(statuses.empty() ? "" : "|") + mk::status_name(status);
@@ -504,6 +523,15 @@ Env::OutputRegion* Env::region_for_write(uint64_t address, uint8_t data, uint64_
 
 void Env::on_control_read(const ReadBurst& burst) {
   const uint64_t end = burst.address + 32ull * burst.beats;
+  for (auto it = unstarted_scatter_.begin(); it != unstarted_scatter_.end();) {
+    const auto& offsets = job_arrays_.at(*it).front();
+    if (burst.address < offsets.first + offsets.second && offsets.first < end) {
+      scatter_jobs_.at(*it).start_cycle = h.cycle;
+      it = unstarted_scatter_.erase(it);
+    } else {
+      ++it;
+    }
+  }
   for (const auto& range : forbidden_reads_)
     if (burst.address < range.first + range.second && range.first < end)
       fail(format("read of 0x%llx belongs to a job aborted before its fetch", (unsigned long long)burst.address));
@@ -751,6 +779,7 @@ void Env::check_log(const LogContents& log) {
   std::map<uint32_t, uint32_t> cause_code;
   std::map<std::pair<uint32_t, uint32_t>, uint32_t> seen;
   std::map<std::pair<uint32_t, size_t>, uint32_t> bounded;
+  std::map<std::tuple<uint32_t, uint32_t, uint64_t>, uint32_t> scatter_read_errors;
   for (size_t k = checked_records_; k < records_.size(); k++) {
     const mk::CompletionRecord& record = records_[k];
     const mk::JobPrediction* p = chosen_.at(record.seq);
@@ -770,6 +799,8 @@ void Env::check_log(const LogContents& log) {
   for (const mk::LogEntry& entry : log.entries) {
     if (!source_allowed(entry.code, entry.source)) fail("log entry from an unexpected source: " + entry.text());
     if (entry.code == mk::kLogRowRead) check_row_error_source(entry);
+    if (entry.code == mk::kLogRowRead && is_scatter(entry.seq))
+      scatter_read_errors[{entry.seq, entry.source, entry.detail}]++;
     auto same_event = [&](const mk::LogEntry& r) {
       return r.code == entry.code && r.seq == entry.seq && r.detail == entry.detail;
     };
@@ -816,6 +847,7 @@ void Env::check_log(const LogContents& log) {
     }
     fail("unexpected error log entry: " + entry.text());
   }
+  check_late_read_errors(scatter_read_errors);
   if (overflowed) {
     // pops by the abort watch make room, so the log need not be full at the end
     if (log.watched == 0 && log.entries.size() != 32)
@@ -830,6 +862,12 @@ void Env::check_log(const LogContents& log) {
     for (size_t i = 0; i < p->log_bounded.size(); i++) {
       const mk::LogBound& bound = p->log_bounded[i];
       const uint32_t count = bounded[{records_[k].seq, i}];
+      if (bound.entry.code == mk::kLogOutputWrite && p->scatter.active) {
+        const uint32_t writes = failed_row_writes(records_[k].seq, bound.entry.detail);
+        if (count != writes)
+          fail(format("%u log entries like %s, expected one for each of the %u writes of the row with an error "
+                      "response", count, bound.entry.text().c_str(), writes));
+      }
       if (count < bound.min || count > bound.max)
         fail(format("%u log entries like %s, expected %u to %u", count, bound.entry.text().c_str(), bound.min,
                     bound.max));
@@ -956,6 +994,7 @@ void Env::check_all(bool check_log_contents) {
             for (uint8_t count : region.writes)
               if (count) fail(format("invalid job %u wrote output bytes", record.seq));
   }
+  check_count_stalls();
   for (const auto& [seq, pending] : writes_pending_)
     if (pending != 0) fail(format("job %u has %d output writes without a response", seq, pending));
   if (check_log_contents) {
@@ -1024,6 +1063,14 @@ const mk::JobPrediction* Env::running_scatter(ScatterJob** job, bool writing) {
 }
 
 void Env::on_row_read(int port, const ReadBurst& burst) {
+  TrackedRead tracked;
+  tracked.address = burst.address;
+  tracked.beats = burst.beats;
+  tracked.epoch = epoch_;
+  if (scatter_jobs_.lower_bound(static_cast<uint32_t>(completion_addresses_)) != scatter_jobs_.end())
+    if (const mk::JobPrediction* owner = running_scatter(nullptr, true)) tracked.seq = owner->seq;
+  tracked_reads_[port][burst.id].push_back(tracked);
+
   ScatterJob* job = nullptr;
   const mk::JobPrediction* p = running_scatter(&job);
   if (!p) return;
@@ -1209,12 +1256,22 @@ void Env::on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle) 
     if (beat != beats_writing_[port].end() && --beat->second == 0) beats_writing_[port].erase(beat);
   }
   if (burst.row < 0) return;
-  auto it = rows_writing_[port].find(static_cast<uint64_t>(burst.row));
+  const uint64_t index = static_cast<uint64_t>(burst.row);
+  auto it = rows_writing_[port].find(index);
   if (it != rows_writing_[port].end() && --it->second == 0) rows_writing_[port].erase(it);
-  if (!burst.row_end) return;
+
+  // both bursts of a split row share an ID, so their responses come in order
+  if (!burst.row_end) {
+    if (burst.response) split_write_errors_[port].insert(index);
+    return;
+  }
+  const bool failed = split_write_errors_[port].erase(index) || burst.response;
   scatter_traffic[port].rows_written++;
   ScatterJob* job = nullptr;
-  if (running_scatter(&job, true)) job->rows_written++;
+  if (running_scatter(&job, true)) {
+    job->rows_written++;
+    if (failed) job->failed_writes[index]++;
+  }
 }
 
 // No first burst of a row is presented after its job's abort. One presented before it may be
@@ -1275,6 +1332,7 @@ void Env::watch_next(const ApbResult& result) {
       break;
     case 1:
       if (result.data & 0xFFFFFF00u) fail(format("LOG_ENTRY0 reserved bits set: 0x%08x", result.data));
+      watch_entry_cycle_ = result.end_cycle;
       watch_entry_.code = result.data & 0xF;
       watch_entry_.source = (result.data >> 4) & 0xF;
       break;
@@ -1299,6 +1357,7 @@ void Env::watch_next(const ApbResult& result) {
       if (!aborts) return;
       error_abort_cycle_[seq] = watch_cycle_;
       error_abort_code_[seq] = code;
+      error_abort_entry_cycle_[seq] = watch_entry_cycle_;
       if (h.verbose)
         printf("[%llu] job %u aborted by its error rule no later than cycle %llu: %s\n", (unsigned long long)h.cycle,
                seq, (unsigned long long)watch_cycle_, watch_entry_.text().c_str());
@@ -1353,6 +1412,159 @@ void Env::check_scatter_job(const mk::JobPrediction& p, uint32_t status) {
   if (job.read_beats < p.scatter.read_beats_min || job.read_beats > p.scatter.read_beats_max)
     fail(format("scatter-add job %u read %llu beats, expected %llu to %llu", p.seq, (unsigned long long)job.read_beats,
                 (unsigned long long)p.scatter.read_beats_min, (unsigned long long)p.scatter.read_beats_max));
+}
+
+// A write of a row split at 4 KB is one row write, logged once whichever of its bursts failed.
+uint32_t Env::failed_row_writes(uint32_t seq, uint64_t address) const {
+  auto job = scatter_jobs_.find(seq);
+  if (job == scatter_jobs_.end()) return 0;
+  for (const mk::ScatterRow& row : alternatives_.at(seq).front().scatter.rows)
+    if (row.address == address) {
+      auto count = job->second.failed_writes.find(row.index);
+      return count == job->second.failed_writes.end() ? 0 : count->second;
+    }
+  return 0;
+}
+
+// An R beat presented at one hook is taken at the next edge if the manager's rready was high, which
+// the beat count of the row manager shows.
+void Env::read_hook() {
+  // a reset clears the counters
+  if (h.in_reset()) {
+    stall_base_known_ = true;
+    stall_base_ = 0;
+    stall_base_cycle_ = h.cycle;
+    stall_bound_ = 0;
+  }
+  for (int port = 0; port < 2; port++) {
+    ReadSubordinate& read = h.row[port];
+    if (h.in_reset()) {
+      for (auto& queue : tracked_reads_[port]) queue.clear();
+      presented_[port] = false;
+      continue;
+    }
+    if (presented_[port] && read.last_data_cycle + 1 == h.cycle && read.beats_returned) {
+      auto& queue = tracked_reads_[port][presented_id_[port]];
+      if (queue.empty()) fail(format("row manager %d returned a beat on ID %u with no burst tracked", port,
+                                     presented_id_[port]));
+      TrackedRead& tracked = queue.front();
+      if (presented_response_[port] && tracked.error_cycle == UINT64_MAX) tracked.error_cycle = h.cycle - 1;
+      if (++tracked.received == tracked.beats) {
+        if (tracked.error_cycle != UINT64_MAX && tracked.seq >= 0 && tracked.epoch == epoch_) {
+          auto job = scatter_jobs_.find(static_cast<uint32_t>(tracked.seq));
+          if (job != scatter_jobs_.end())
+            job->second.failed_reads[port].push_back({tracked.address, tracked.beats, tracked.error_cycle});
+        }
+        queue.pop_front();
+      }
+    }
+    presented_[port] = read.rvalid;
+    presented_id_[port] = read.rid;
+    presented_response_[port] = read.rresp;
+  }
+}
+
+// A read error response of an aborted scatter-add job that arrives after the abort has taken effect
+// is never logged. A software abort takes effect by the end of its APB write, and one by the error
+// rule by the end of the APB read that returns the first word of its log entry.
+void Env::check_late_read_errors(const std::map<std::tuple<uint32_t, uint32_t, uint64_t>, uint32_t>& entries) {
+  for (const auto& [key, count] : entries) {
+    const auto& [seq, source, detail] = key;
+    if (seq >= records_.size() || !mk::JobPrediction::is_abort_status(records_[seq].code())) continue;
+    uint64_t abort = UINT64_MAX;
+    const char* cause = "";
+    auto software = abort_cycle_.find(seq);
+    if (software != abort_cycle_.end()) {
+      abort = software->second;
+      cause = "the APB write of the software abort";
+    }
+    auto error = error_abort_entry_cycle_.find(seq);
+    if (error != error_abort_entry_cycle_.end() && error->second < abort) {
+      abort = error->second;
+      cause = "the APB read of the aborting log entry";
+    }
+    if (abort == UINT64_MAX) continue;
+    auto chosen = chosen_.find(seq);
+    auto job = scatter_jobs_.find(seq);
+    if (chosen == chosen_.end() || job == scatter_jobs_.end()) continue;
+    const mk::ScatterPrediction& s = chosen->second->scatter;
+    uint64_t bytes = 0;
+    for (const mk::ScatterGradient& g : s.gradients)
+      if (g.address == detail) bytes = g.bytes;
+    const mk::ScatterRow* row = s.row_containing(detail);
+    if (!bytes && row && row->address == detail) bytes = s.row_bytes;
+    if (!bytes) continue;
+
+    // each burst of the row or vector that failed in time may stand for one entry
+    const uint32_t port = source - mk::kSourcePort0;
+    uint32_t in_time = 0;
+    uint32_t late = 0;
+    for (const FailedRead& read : job->second.failed_reads[port])
+      for (const Part& part : parts_of(detail, bytes))
+        if (part.first_line() == read.address && part.line_end() == read.address + 64ull * read.beats)
+          (read.cycle <= abort ? in_time : late)++;
+    if (count > in_time)
+      fail(format("scatter-add job %u (%s): %u row read error entries for 0x%llx from port %u, but only %u of its "
+                  "reads were answered with an error by cycle %llu, the end of %s (%u more were after it)",
+                  seq, mk::status_name(records_[seq].code()), count, (unsigned long long)detail, port, in_time,
+                  (unsigned long long)abort, cause, late));
+  }
+}
+
+// A scatter-add job's ports wait only between the first read of its offsets and its completion
+// address, and while it runs no other job does. A port that none of its indices reach never waits.
+// A gather job in the window leaves the count unchecked until the counter is read again.
+void Env::check_count_stalls() {
+  bool scatter_phase = false;
+  std::vector<std::pair<uint64_t, uint64_t>> spans[2];
+  for (size_t k = checked_records_; k < records_.size(); k++) {
+    const uint32_t seq = records_[k].seq;
+    const uint32_t code = records_[k].code();
+    const mk::JobPrediction& p = *chosen_.at(seq);
+    if (!p.descriptor_read || code == mk::kStatusInvalid || p.descriptor.bags == 0) continue;
+    if (!is_scatter(seq) || !p.scatter.active) {
+      auto address = record_address_cycle_.find(seq);
+      if (address == record_address_cycle_.end() || address->second >= stall_base_cycle_) stall_base_known_ = false;
+      continue;
+    }
+    scatter_phase = true;
+    const ScatterJob& job = scatter_jobs_.at(seq);
+    uint32_t ports = 0;
+    uint64_t applied = 0;
+    for (const mk::ScatterRow& row : p.scatter.rows) {
+      ports |= 1u << row.port;
+      applied += row.occurrences;
+    }
+    // an out-of-range index, or an index read past an abort, may reach either port
+    if (p.rows > applied || mk::JobPrediction::is_abort_status(code)) ports = 3;
+    const uint64_t start = std::max(job.start_cycle == UINT64_MAX ? 0 : job.start_cycle, stall_base_cycle_);
+    const uint64_t end = job.end_cycle == UINT64_MAX ? h.cycle : job.end_cycle;
+    if (end < start) continue;
+    for (uint32_t port = 0; port < 2; port++)
+      if (ports >> port & 1) spans[port].push_back({start, end});
+  }
+  for (auto& list : spans) {
+    std::sort(list.begin(), list.end());
+    uint64_t covered = 0;
+    for (size_t i = 0; i < list.size(); i++) {
+      const uint64_t start = std::max(list[i].first, i ? list[i - 1].second + 1 : 0);
+      if (list[i].second >= start) covered += list[i].second - start + 1;
+      if (i && list[i].second < list[i - 1].second) list[i].second = list[i - 1].second;
+    }
+    stall_bound_ += covered;
+  }
+  if (!scatter_phase) return;
+
+  const bool idle = records_.size() == rung_ && !halted;
+  const uint64_t stalls = read_counter(reg::kCountStalls);
+  if (stall_base_known_ && idle && (stalls < stall_base_ || stalls - stall_base_ > stall_bound_))
+    fail(format("COUNT_STALLS went from %llu to %llu, more than the %llu port cycles in which a scatter-add job had "
+                "an index or gradient read for the port", (unsigned long long)stall_base_, (unsigned long long)stalls,
+                (unsigned long long)stall_bound_));
+  stall_base_known_ = idle;
+  stall_base_ = stalls;
+  stall_base_cycle_ = h.cycle;
+  stall_bound_ = 0;
 }
 
 void Env::check_rows_written(const char* when) {

@@ -1,9 +1,12 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "harness.h"
@@ -239,6 +242,23 @@ class Env {
     int port = 0;
   };
 
+  // a row manager burst answered with an error on at least one beat
+  struct FailedRead {
+    uint64_t address = 0;
+    uint32_t beats = 0;
+    uint64_t cycle = 0;
+  };
+
+  // a row manager burst between its AR handshake and its last R beat
+  struct TrackedRead {
+    uint64_t address = 0;
+    uint32_t beats = 0;
+    uint32_t received = 0;
+    uint64_t error_cycle = UINT64_MAX;
+    int64_t seq = -1;
+    uint64_t epoch = 0;
+  };
+
   // row parts of a scatter-add job, keyed by the address of their first beat
   struct ScatterJob {
     std::map<uint64_t, std::vector<size_t>> row_parts;
@@ -247,6 +267,12 @@ class Env {
     uint64_t read_beats = 0;
     uint64_t rows_written = 0;
     std::vector<FirstBurst> first_bursts;
+    // row writes with an error response on either burst, by row index
+    std::map<uint64_t, uint32_t> failed_writes;
+    std::vector<FailedRead> failed_reads[2];
+    // first read of its offsets and its completion address
+    uint64_t start_cycle = UINT64_MAX;
+    uint64_t end_cycle = UINT64_MAX;
   };
 
   const mk::JobPrediction* running_scatter(ScatterJob** job = nullptr, bool writing = false);
@@ -257,6 +283,10 @@ class Env {
   void on_row_data(int port, RowWriteBurst& burst);
   void on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle);
   void check_scatter_job(const mk::JobPrediction& prediction, uint32_t status);
+  void check_late_read_errors(const std::map<std::tuple<uint32_t, uint32_t, uint64_t>, uint32_t>& entries);
+  uint32_t failed_row_writes(uint32_t seq, uint64_t address) const;
+  void read_hook();
+  void check_count_stalls();
   void check_first_burst(uint32_t seq, const FirstBurst& burst);
   void note_abort(uint32_t seq);
   void watch_hook();
@@ -321,6 +351,27 @@ class Env {
   std::vector<mk::LogEntry> watched_entries_;
   std::map<uint32_t, uint64_t> error_abort_cycle_;
   std::map<uint32_t, uint32_t> error_abort_code_;
+  // end of the LOG_ENTRY0 read that returned the aborting entry
+  uint64_t watch_entry_cycle_ = 0;
+  std::map<uint32_t, uint64_t> error_abort_entry_cycle_;
+
+  // R beats followed burst by burst, from the beat each row manager presents to the next edge
+  std::array<std::deque<TrackedRead>, 16> tracked_reads_[2];
+  bool presented_[2] = {};
+  uint32_t presented_id_[2] = {};
+  uint32_t presented_response_[2] = {};
+  uint64_t epoch_ = 0;
+  // rows whose first burst of a split write was answered with an error
+  std::set<uint64_t> split_write_errors_[2];
+
+  // COUNT_STALLS at its last read, while only scatter-add jobs ran since then, and the most that
+  // those jobs can have added
+  bool stall_base_known_ = false;
+  uint64_t stall_base_ = 0;
+  uint64_t stall_base_cycle_ = 0;
+  uint64_t stall_bound_ = 0;
+  std::set<uint32_t> unstarted_scatter_;
+  std::map<uint32_t, uint64_t> record_address_cycle_;
 };
 
 }  // namespace tb
