@@ -157,7 +157,9 @@ Outcomes the specification leaves free
      - Zero up to the model's count for the whole job. After an offset error
        at bag *b*, at most *b* bags.
    * - Status of a job with several abort causes
-     - Any of the causes the job contains.
+     - Any of the causes the job contains, never WRITE_ERROR, whichever
+       comes first of a write error response and the abort. A software abort
+       leaves only the abort statuses allowed.
    * - ``BAGS_WRITTEN`` of a job with output write errors
      - From the bag count less the failing vectors up to the bag count.
    * - Log entries of an aborted job
@@ -810,8 +812,36 @@ of its own updates. Rows with a write error response are not compared. The
 rows written and the R beats of the job must lie within the model's bounds,
 ``COUNT_ROWS_WRITTEN`` must equal the rows whose last write response the
 memory model has sent, and ``COUNT_BYTES`` must equal 64 bytes for each R
-beat. Log entries whose number depends on closing (row read and row write
-errors) must appear between the model's minimum and maximum.
+beat. Row read error entries (code 2) must number between the model's minimum
+and maximum, because how often a row is read depends on timing. Row write
+error entries (code 6) of a row must number exactly the writes of that row
+that the memory model answered with an error on either burst, so a row split
+at 4 KB logs one entry for a write whose two bursts both fail. This holds for
+an aborted job as well, because its writes already issued complete.
+
+The environment follows every R beat of both row managers and keeps, for each
+burst of a scatter-add job answered with an error, the cycle of its first
+error beat. A job that ends in an abort status has its abort in effect by the
+end of the APB write to ``ABORT_JOB`` or ``ABORT_QUEUE``, or by the end of the
+abort watch's ``LOG_ENTRY0`` read that returned the aborting entry, whichever
+comes first. The job's code 2 entries for a row or gradient vector from one
+port must then be no more than that port's bursts of the row or vector whose
+first error beat came in or before that cycle, so a burst answered later adds
+no entry. The two bursts of a row split at 4 KB count as two here, which
+lets such a read log twice without being caught. Responses before the abort
+are not required to be logged.
+
+``COUNT_STALLS`` is read at the end of every phase with a scatter-add job and
+compared with its value at the last such read, a reset or a ``COUNT_CLEAR``
+write. A port waits for a scatter-add job only between the first read of the
+job's offsets and its completion address, so each port adds at most one in
+each cycle of those spans, merged over the jobs. A port that none of the
+job's indices reach adds nothing, unless the job has an out-of-range index or
+ends in an abort status, when either port may have had an index to allocate.
+The check is skipped when a gather job ran since the last read or a job has
+no record, because gather jobs are bounded only by ``counter_stalls``. No
+lower bound is checked, since the specification does not say when a port
+must wait.
 
 Accuracy
 ~~~~~~~~
