@@ -165,8 +165,9 @@ JobPrediction JobPrediction::or_aborted() const {
   JobPrediction a = *this;
   a.statuses.clear();
   a.statuses.insert(kStatusAborted);
+  // a write error response never decides the status of an aborted job
   for (uint32_t status : statuses)
-    if (status != kStatusOk && status != kStatusOkFlagged) a.statuses.insert(status);
+    if (status != kStatusOk && status != kStatusOkFlagged && status != kStatusWriteError) a.statuses.insert(status);
   a.flagged_min = 0;
   a.bags_written_min = 0;
   a.outputs.clear();
@@ -455,7 +456,6 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
   p.log_possible = logs;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_errors) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     p.bags_written_min = 0;
@@ -730,9 +730,8 @@ void Model::predict_scatter(JobPrediction& p) const {
     s.rows_written_min++;
     s.rows_written_max += row.updates.size();
     if (row.write_error) {
-      // whether a row split at 4 KB logs each failing burst is left open, so both are allowed
-      const uint32_t bursts = row.address / 4096 == (row.address + size - 1) / 4096 ? 1 : 2;
-      const uint32_t most = bursts * static_cast<uint32_t>(row.updates.size());
+      // one entry per failing row write, also for a row split at 4 KB
+      const uint32_t most = static_cast<uint32_t>(row.updates.size());
       p.log_bounded.push_back({{kLogOutputWrite, source, seq, row.address}, 1, most});
       p.write_error_ranges.push_back({row.address, size});
       write_error = true;
@@ -744,7 +743,6 @@ void Model::predict_scatter(JobPrediction& p) const {
   p.bags_written_min = p.bags_written_max = d.bags;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_error) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);
