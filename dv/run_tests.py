@@ -163,6 +163,8 @@ class Build:
         self.seconds = 0.0
         self.started = 0.0
         self.finished = False
+        self.shared = None
+        self.ended = []
 
     def run(self, env):
         start = time.monotonic()
@@ -183,9 +185,13 @@ class Build:
         except (OSError, subprocess.CalledProcessError) as error:
             self.error = f"build failed: {error}"
         self.seconds = time.monotonic() - start
+        for action in self.ended:
+            action()
 
     def skip(self, reason):
         self.error = reason
+        for action in self.ended:
+            action()
 
 
 class Test:
@@ -333,6 +339,7 @@ class SharedObjects:
         self.store = store
         self.keys = {}
         self.copied = set()
+        self.found = {}
 
     def commands(self, env):
         query = ("--eval=shared-targets: ; "
@@ -373,23 +380,37 @@ class SharedObjects:
         # an object is only of use with the precompiled headers it was compiled against, and
         # these are copied first, so that make finds every object newer than them
         headers = [name for name in self.keys if name.endswith(".gch")]
-        if not headers or not all((self.store / self.keys[name]).exists() for name in headers):
-            return
-        for name in sorted(self.keys, key=lambda name: not name.endswith(".gch")):
-            stored = self.store / self.keys[name]
-            if not stored.exists():
-                continue
-            copy_file(stored, self.obj / name)
-            if stored.with_suffix(".d").exists():
-                copy_file(stored.with_suffix(".d"), self.obj / (name.rsplit(".", 1)[0] + ".d"))
-            self.copied.add(name)
+        if headers and all((self.store / self.keys[name]).exists() for name in headers):
+            for name in sorted(self.keys, key=lambda name: not name.endswith(".gch")):
+                stored = self.store / self.keys[name]
+                if not stored.exists():
+                    continue
+                copy_file(stored, self.obj / name)
+                if stored.with_suffix(".d").exists():
+                    copy_file(stored.with_suffix(".d"),
+                              self.obj / (name.rsplit(".", 1)[0] + ".d"))
+                self.copied.add(name)
         log.write(f"copied {len(self.copied)} of {len(self.keys)} objects from {self.store}\n")
 
+        # An object that make leaves as it found it may come from other flags, because make
+        # does not track the compile command, so only those compiled now are stored, and only
+        # against precompiled headers that were compiled now or copied in.
+        for name in self.keys.keys() - self.copied:
+            path = self.obj / name
+            self.found[name] = path.stat().st_mtime_ns if path.exists() else None
+
+    def fresh(self, name):
+        path = self.obj / name
+        return path.exists() and (name in self.copied
+                                  or path.stat().st_mtime_ns != self.found.get(name))
+
     def save(self, log, env):
+        if not all(self.fresh(name) for name in self.keys if name.endswith(".gch")):
+            return
         self.store.mkdir(parents=True, exist_ok=True)
         for name, key in self.keys.items():
             stored = self.store / key
-            if name in self.copied or stored.exists() or not (self.obj / name).exists():
+            if name in self.copied or stored.exists() or not self.fresh(name):
                 continue
             dependencies = self.obj / (name.rsplit(".", 1)[0] + ".d")
             if dependencies.exists():
@@ -397,7 +418,25 @@ class SharedObjects:
             copy_file(self.obj / name, stored)
 
 
-def unit_tests(build_dir, runtime, runtime_job, store=None, coverage=False):
+def claim(store, bench):
+    """Mark a bench as being built by this run, until the build ends."""
+    path = store / "building" / bench
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(f"{os.getpid()}\n")
+    return lambda: path.unlink(missing_ok=True)
+
+
+def building(store, bench):
+    """Whether a run that is still alive builds the bench into the store."""
+    try:
+        pid = int((store / "building" / bench).read_text())
+        os.kill(pid, 0)
+    except (OSError, ValueError):
+        return False
+    return True
+
+
+def unit_tests(build_dir, runtime, runtime_job, store, coverage=False):
     builds, tests = [], []
     for unit_dir in sorted((ROOT / "dv" / "unit").glob("*/")):
         unit = unit_dir.name
@@ -435,12 +474,12 @@ def unit_tests(build_dir, runtime, runtime_job, store=None, coverage=False):
                 + extra + [str(bench.relative_to(ROOT))],
                 ROOT,
             )], out / f"{variant}.verilate.log")
-            steps = [(reuse_runtime(obj, top, runtime), None), (make_command(obj, top), ROOT)]
-            if store is not None:
-                shared = SharedObjects(obj, top, store)
-                steps = steps[:1] + [(shared.restore, None)] + steps[1:] + [(shared.save, None)]
+            shared = SharedObjects(obj, top, store)
+            steps = [(reuse_runtime(obj, top, runtime), None), (shared.restore, None),
+                     (make_command(obj, top), ROOT), (shared.save, None)]
             build = Build(variant, steps, out / f"{variant}.build.log",
                           [verilate] + ([runtime_job] if runtime_job else []))
+            build.shared = shared
             builds += [verilate, build]
             for seed in SEEDS:
                 command = [str(obj / f"V{top}"), "+verilator+rand+reset+2",
@@ -731,8 +770,10 @@ def main():
     parser.add_argument("--mutants", action="store_true",
                         help="with --plan, add the rows of the mutant runner")
     parser.add_argument("--runtime", default="",
-                        help="folder of runtime objects already built by another run, which "
-                        "also keeps the unit testbench objects of every run given the folder")
+                        help="folder of runtime objects already built by another run")
+    parser.add_argument("--objects", default="",
+                        help="folder that keeps the unit testbench objects by content for "
+                        "other runs to copy in, BUILD/objects unless given")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage, write a data file per run and add the check "
                         "named coverage, which runs when no test is named or when it is named")
@@ -743,16 +784,15 @@ def main():
     patterns = args.tests.replace(",", " ").split()
     known = known_failures()
 
-    # The mutant copies name one runtime folder, and a copy's bench differs from the others
-    # only in the objects that hold the mutated line, so the rest are shared through it.
+    # The mutant copies name the objects folder of the main run, and a copy's bench differs
+    # from the main run's only in the objects that hold the mutated line, so the rest are
+    # shared through it.
     runtime_job = None
-    store = None
     runtime = pathlib.Path(args.runtime).resolve() if args.runtime else None
     if runtime is None:
         runtime = build_dir / "runtime"
         runtime_job = runtime_build(runtime, args.coverage)
-    else:
-        store = runtime / "objects"
+    store = (ROOT / args.objects).resolve() if args.objects else build_dir / "objects"
     builds, tests = unit_tests(build_dir, runtime, runtime_job, store, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
     simulations = tests + harness
@@ -791,6 +831,12 @@ def main():
               f"bound {max(critical, total / args.jobs):.0f} s, planned end {finish:.0f} s "
               f"on {args.jobs} slots")
         return 0
+
+    # the copies wait for a bench that this run will store
+    if not args.objects:
+        for build in builds:
+            if build.shared is not None:
+                build.ended.append(claim(store, build.name))
 
     log_dir.mkdir(parents=True, exist_ok=True)
     if args.coverage:
