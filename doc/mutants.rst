@@ -264,8 +264,13 @@ the row's test through ``dv/run_tests.py`` inside the copy. Rows start longest
 first by the times in ``dv/times.txt``, except that the first row of each test
 goes ahead of the test's other rows, and these start only when it has ended,
 because the copies of one unit testbench share the compiled objects that do not
-depend on the mutated line. Under ``make ci`` the rows start after the
-top-level harness build. ``--list`` prints the rows in start order with their
+depend on the mutated line. A copy builds its unit testbench with the coverage
+flags of the test runner and copies these objects from ``BUILD/objects``, and
+a row does not start while a test runner is building one of its unit
+testbenches there. Under ``make ci`` the rows start after the top-level harness
+build. Coverage counters change no check of a testbench, and the longest unit
+test (``row_addr:2``) ran for 21 seconds with coverage in the last clean-clone
+run. ``--list`` prints the rows in start order with their
 expected times, and each run writes the times of its rows to
 ``BUILD/mutants/times.txt``. The variants of a
 unit test run one after another, each with both seeds, until one of them kills

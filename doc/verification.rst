@@ -2049,20 +2049,37 @@ for others, the lower bound of the wall time that follows from these two, and
 the planned end.
 
 A mutant's copy of a unit testbench differs from the unmutated one only in the
-few generated C++ files that hold the mutated line. Runs of ``dv/run_tests.py``
-that are given the same ``--runtime`` folder, as every mutant copy is, keep the
-precompiled headers and objects of their unit testbenches in ``objects`` under
-that folder. Each file is named by a SHA-256 digest of the compiler and
+few generated C++ files that hold the mutated line. The copies therefore build
+their unit testbenches with the coverage flags of the test runner, and every run
+of ``dv/run_tests.py`` keeps the precompiled headers and objects of its unit
+testbenches in ``BUILD/objects``. The mutant runner gives each copy the folder
+of its own ``BUILD`` (``--objects``), which is the test runner's folder under
+``make ci``. Each file is named by a SHA-256 digest of the compiler and
 Verilator versions, every generated header, its compile command and its source,
-and a build whose digests match copies it in and compiles only the rest. M02
-thus copied 30 of the 32 objects of the index streamer's testbench, and its
-build took 4 seconds at two jobs instead of 119. Objects are copied only
-together with both precompiled headers, because make rebuilds every object that
-is older than its precompiled header. The first row of each unit test runs
-ahead of the test's other rows, and these wait until it has ended, so that
-they copy its objects instead of compiling the same ones beside it. The folder
-takes about 170 MB for each testbench. The top-level harness of a copy is built whole, because no run
-leaves an unmutated harness without coverage to share.
+and a build whose digests match copies it in and compiles only the rest. M27
+thus copied 32 of the 33 objects of the row address testbench from the test
+runner's build, and its build took 13 seconds at two jobs instead of 164. A file
+is kept only when this build compiled it, together with precompiled headers that
+it compiled or copied, because make does not track compile commands and may
+leave an object of other flags in place. Objects are copied only together with
+both precompiled headers, because make rebuilds every object that is older than
+its precompiled header. A mutated line that changes a generated header (M28
+renumbers the variables of the row address testbench) changes every digest, and
+that copy compiles the whole testbench.
+
+A run of ``dv/run_tests.py`` that keeps its own folder marks each unit
+testbench it is going to build in ``objects/building`` until that build has
+ended. The mutant runner starts a row only when no live run marks a testbench of
+the row's test, so under ``make ci`` the rows wait for the test runner's build
+and copy from it. When that build failed, or no test runner marks the testbench
+(``dv/mutants/run.py --ids`` alone), the copy compiles what it does not find.
+The first row of each unit test still runs ahead of the test's other rows, and
+these wait until it has ended, so that they copy its objects when no test runner
+has stored them. The folder takes about 175 MB for each testbench.
+
+The top-level harness of a copy is built whole and without coverage. Its compile
+commands hold the absolute paths of the copy's ``dv/tb`` and ``dv/model``, so no
+digest of a copy would match one of the test runner's build.
 
 Not covered yet
 ---------------

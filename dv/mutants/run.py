@@ -15,7 +15,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import BIDS, TIMES, Row, Slots, chains, read_times, runtime_build  # noqa: E402
+from run_tests import (BIDS, TIMES, Row, Slots, building, chains, read_times,  # noqa: E402
+                       runtime_build)
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -149,9 +150,12 @@ def run_mutant(row, build, env, timeout, build_timeout, keep, tests, runtime):
         variants.setdefault(name.partition(":")[0], []).append(name)
     output = ""
     for names in variants.values():
+        # Unit benches build with coverage, as the test runner builds them, so that they copy
+        # in its objects. The top-level harness of a copy shares none and is built without.
+        coverage = ["--coverage"] if all(":" in name for name in names) else []
         command = [sys.executable, str(copy / "dv" / "run_tests.py"), "--build",
-                   str(copy / "build"), "--timeout", str(timeout), "--runtime", str(runtime),
-                   "--tests", " ".join(names)]
+                   str(copy / "build"), *coverage, "--timeout", str(timeout), "--runtime",
+                   str(runtime), "--objects", str(build / "objects"), "--tests", " ".join(names)]
         try:
             result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
                                     timeout=build_timeout + timeout * len(names),
@@ -394,10 +398,11 @@ def main():
                   + (f" after {after[row['id']]}" if row["id"] in after else ""))
         return 0
 
-    # every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
-    # objects built once for all of them
+    # Every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
+    # objects built once for all of them. The copies build with coverage as the test runner
+    # does, so that they copy in the objects of its benches.
     slots = Slots(args.jobs)
-    runtime = runtime_build(build / "mutants" / "runtime")
+    runtime = runtime_build(build / "mutants" / "runtime", coverage=True)
     seconds = {}
 
     # A row's chain, which it bids for a slot against the test runner under make ci, counts the
@@ -431,13 +436,18 @@ def main():
             finally:
                 slots.release(token)
 
-        # rows start in queue order as slots free up, each once the row it waits for has ended
+        # Rows start in queue order as slots free up, each once the row it waits for has ended
+        # and the test runner has ended the builds of its benches, which it stores in objects.
+        benches = {row["id"]: {name.partition(":")[0] for name in tests.get(row["test"], [])}
+                   for row in queue}
         waiting, running, ended = list(queue), set(), set()
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(queue))) as pool:
             while waiting or running:
                 starved = False
                 for row in list(waiting):
                     if row["id"] in after and after[row["id"]] not in ended:
+                        continue
+                    if any(building(build / "objects", bench) for bench in benches[row["id"]]):
                         continue
                     token = slots.try_acquire(chain[row["id"]])
                     if token is None:
