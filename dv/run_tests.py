@@ -609,20 +609,32 @@ def chains(jobs, width, seconds):
     return chain
 
 
-def schedule(jobs, width):
-    """Jobs ordered by their expected chain, longest first, and the chains."""
+def schedule(jobs, width, rows=()):
+    """Jobs ordered by their expected chain, longest first, and the chains. The chain of a
+    testbench build counts the mutant rows that wait for it."""
     table = read_times(TIMES)
-    chain = chains(jobs, width, lambda job: expected_seconds(job, table))
+    wait_for_benches(rows, jobs)
+    chain = chains(jobs + list(rows), width,
+                   lambda job: job.seconds if isinstance(job, Row) else expected_seconds(job, table))
     return sorted(jobs, key=chain.get, reverse=True), chain
 
 
 class Row:
     """A mutant row as the plan sees it: one slot for its expected time."""
 
-    def __init__(self, name, seconds):
+    def __init__(self, name, seconds, test=""):
         self.name = name
         self.seconds = seconds
+        self.test = test
         self.after = []
+
+
+def wait_for_benches(rows, jobs):
+    """A row starts once the test runner has built and stored the testbenches of its test."""
+    for row in rows:
+        row.after += [build for build in dict.fromkeys(
+            build for job in jobs if isinstance(job, Test) and selected(job, [row.test])
+            for build in job.after) if isinstance(build, Build) and build.shared]
 
 
 def mutant_rows(build_dir):
@@ -635,7 +647,7 @@ def mutant_rows(build_dir):
         words = line.split()
         if words[:1] != ["queue"]:
             continue
-        rows[words[1]] = Row(words[1], float(words[3]))
+        rows[words[1]] = Row(words[1], float(words[3]), words[2])
         if words[4:5] == ["after"]:
             rows[words[1]].after.append(rows[words[5]])
     return list(rows.values())
@@ -653,8 +665,9 @@ def plan(jobs, harness, rows, width):
     # make ci has built the harness before the runners start
     jobs = [job for job in jobs if job is not harness]
     seconds.pop(harness, None)
-    chain = chains(jobs, width, seconds.get)
-    chain.update(chains(rows, width, seconds.get))
+
+    wait_for_benches(rows, jobs)
+    chain = chains(jobs + rows, width, seconds.get)
     lists = [sorted(jobs, key=chain.get, reverse=True), list(rows)]
 
     ended, running, course = {harness}, [], []
@@ -684,8 +697,7 @@ def plan(jobs, harness, rows, width):
 
     # the longest path through the jobs that wait for others, as if slots were unlimited
     total = first * width + sum(seconds.values())
-    critical = first + max(list(chains(jobs, float("inf"), seconds.get).values())
-                           + list(chains(rows, float("inf"), seconds.get).values()))
+    critical = first + max(chains(jobs + rows, float("inf"), seconds.get).values())
     return course, now, total, critical, first
 
 
@@ -869,9 +881,15 @@ def main():
             print(f"FAIL  {test.name:32} {test.detail}", flush=True)
 
     # the longest chains start first, and the times of this run are left for the next table
+    # Under make ci the mutant rows wait for the testbench builds of this run, so these count
+    # the rows in their chains. A runner that lists no rows only loses that order.
+    rows = []
+    if os.environ.get(BIDS) and not args.objects:
+        with contextlib.suppress(RuntimeError):
+            rows = mutant_rows(build_dir)
     slots = Slots(args.jobs)
     try:
-        run_jobs(*schedule(builds + tests, args.jobs), slots, args.timeout, log_dir, report)
+        run_jobs(*schedule(builds + tests, args.jobs, rows), slots, args.timeout, log_dir, report)
     finally:
         slots.close()
     timed = sorted((job for job in builds + tests if job.seconds), key=lambda job: -job.seconds)
