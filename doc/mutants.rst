@@ -269,8 +269,8 @@ flags of the test runner and copies these objects from ``BUILD/objects``, and
 a row does not start while a test runner is building one of its unit
 testbenches there. Under ``make ci`` the rows start after the top-level harness
 build. Coverage counters change no check of a testbench, and the longest unit
-test (``row_addr:2``) ran for 21 seconds with coverage in the last clean-clone
-run. ``--list`` prints the rows in start order with their
+test run with coverage (``row_addr:2``, 21 seconds in ``dv/times.txt``) is far
+within ``--timeout``. ``--list`` prints the rows in start order with their
 expected times, and each run writes the times of its rows to
 ``BUILD/mutants/times.txt``. The variants of a
 unit test run one after another, each with both seeds, until one of them kills

@@ -2020,11 +2020,11 @@ every top-level test as failed.
 The test runner starts the job with the longest expected chain first. A job's
 chain is its own expected time plus the longer of the longest chain among the
 jobs that wait for it and the total expected time of those jobs divided by
-``JOBS``. Under ``make ci`` the mutant rows of a unit test wait for the test
-runner's build of its testbenches, so the test runner lists the rows
-(``dv/mutants/run.py --list``) and counts them among the jobs that wait for
-that build. The longest proof tasks and unit testbench builds therefore start
-first, and the short runs fill the slots at the end. The mutant runner starts
+``JOBS``. The longest proof tasks and unit testbench builds therefore start
+first, and the short runs fill the slots at the end. Under ``make ci`` the
+mutant rows of a unit test wait for the test runner's build of its testbenches,
+so the test runner lists the rows (``dv/mutants/run.py --list``) and counts them
+among the jobs that wait for that build. The mutant runner starts
 its rows longest first, in the same slots. Under ``make ci`` the two runners
 bid for every free slot. Each writes the chain of the job it waits to start to
 a file of its own in ``BUILD/bids``, and a runner takes a slot from the
@@ -2045,8 +2045,9 @@ each row with its time.
 ``make ci`` from the table without running anything: the harness alone on every
 slot, then the entries of the test runner and the rows of the mutant runner,
 each runner in its own order, and at each free slot the job with the longer
-chain of the two. A row is planned after the builds of its testbenches. Every job but the harness counts as one slot for its
-expected time, although a build takes more slots for its compile. The last
+chain of the two. A row is planned after the builds of its testbenches. Every
+job but the harness counts as one slot for its expected time, although a build
+takes more slots for its compile. The last
 line gives the total job time, the longest path through the jobs that wait
 for others, the lower bound of the wall time that follows from these two, and
 the planned end.
@@ -2078,7 +2079,8 @@ and copy from it. When that build failed, or no test runner marks the testbench
 (``dv/mutants/run.py --ids`` alone), the copy compiles what it does not find.
 The first row of each unit test still runs ahead of the test's other rows, and
 these wait until it has ended, so that they copy its objects when no test runner
-has stored them. The folder takes about 175 MB for each testbench.
+has stored them. The folder takes about 175 MB for the row address testbench
+with coverage.
 
 The top-level harness of a copy is built whole and without coverage. Its compile
 commands hold the absolute paths of the copy's ``dv/tb`` and ``dv/model``, so no
