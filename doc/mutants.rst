@@ -492,7 +492,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 1
      - 1
      - 1
-     - M30 waived
+     - M30 equivalent
    * - ``update_table``
      - 1
      - 0
@@ -512,7 +512,7 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
      - 35
      - 35
      - 63
-     - 6 equivalent and 1 waived
+     - 7 equivalent
 
 The rows of the second draw and the check that kills each are listed below.
 A bound checker's assertion counts, because the unit tests run with assertions
@@ -694,9 +694,44 @@ The rows of the fourth draw and the check that kills each:
      - Third quarter of an FP32 word packed from the fourth
      - Testbench check of each written byte
 
-M30 changes the reset value of the read pointer of the two-entry input buffer
-in ``mk_unpack`` from 0 to 1. The entries are not reset, so the change only
-swaps their roles and no port can tell the difference. It is waived.
+M30 resets the read pointer of the two-entry input buffer in ``mk_unpack`` to 1
+instead of 0. The write index is taken from the read pointer and the fill
+count, so it follows the read pointer, and the entries have no reset. The
+mutant therefore behaves as the original would with its two entries swapped.
+It was waived until it was proved with a miter. eqy from reset cannot show it,
+because the entries start at independent values in the two designs. The cycle
+with ``rst_n`` low still loads the unreset position, remaining byte count and
+element count of the schedule from the head entry, and the step fields are
+loaded from the head entry in every cycle that the control pipeline advances,
+so both carry those values to the ports. A bounded run with the entries free
+of each other at power-on finds ``busy`` different three cycles after reset,
+on a beat that continues a row straight after reset.
+
+``formal/unpack/unpack_miter.sby`` holds the original and the mutated
+``mk_unpack``. In the first cycle it assumes that entry i of the original
+equals entry i ^ 1 of the mutant, that the two read pointers differ, and that
+every other register and clock gate latch holds the same value in both. It
+proves by induction of depth one with smtbmc and bitwuzla that this mapping
+holds in every later cycle and that every output is the same in both designs
+in every cycle, for any inputs and any reset. No register has a defined value
+at power-on, so every power-on state of one design has a partner in the other
+that no port can tell apart, and the miter needs no assumption about the
+inputs. The lane operands and pipelines run on gated clocks.
+``formalff -declockgate`` turns each gate into a clock enable of ``clk`` taken
+from the gate latch, and the script stops if a flip-flop or memory is left on
+another clock. Nothing is cut.
+
+The proof fails on planted faults, each applied to a copy of the mutant. In
+each the induction step fails, and a bounded run of the same miter finds a
+port that differs. With a write index that keeps the original order, the
+mutant takes its first step after reset from the entry that was not written,
+and ``beat.ready`` differs three cycles after reset. With the head read from
+the other entry, ``busy`` differs three cycles after reset. With the clock
+gates left running while a step waits, the value of a valid step changes while
+``step.ready`` is low. Without ``formalff -declockgate`` the script stops at
+its clock check. ``run.py --jobs 2 --ids M30`` proved the row in 172 seconds
+of wall-clock time at a load average of about 13. Reading the two designs
+takes about 90 seconds of it and the induction step about 75 seconds.
 
 M22 turns one ``+`` into ``-`` in the sum of the three ``bags_sent`` event
 counts in ``mk_port``. Every source ties that count to zero, so the sum cannot
