@@ -1618,6 +1618,21 @@ cycles (steps 0 to 12) reaches the reuse of a beat slot. The pending group is no
 no deeper than 7 cycles within the limit. It is proved unbounded through the
 holders groups.
 
+Every task proves its group on the same prepared design. The task ``prepare``
+reads the harness with ``read_slang``, runs ``prep``, ``memory_map`` and
+``opt -fast``, and writes the result as RTLIL (``formal_rob.il``) into its
+work folder. Each of the other tasks reads that file and then applies only
+its own selection of assertions, assumptions and covers. The test runner runs
+``prepare`` once per run, before the first proof task, as the build
+``rob_tags``, and a failed preparation fails every ``formal_<task>`` entry.
+A task run by hand must therefore follow ``prepare`` with the same work folder
+prefix, for example::
+
+   sby --sequential -f --prefix build/h/formal/rob_tags formal/rob/rob_tags.sby prepare entry_queue
+
+Note that a task run on its own reads whatever design the last ``prepare``
+under that prefix left, and fails when there is none.
+
 Update table
 ~~~~~~~~~~~~
 

@@ -478,7 +478,7 @@ PROOFS = (
 
 def formal_tests(build_dir):
     # one run per task of each proof, so that each group passes or fails on its own
-    tests = []
+    builds, tests = [], []
     for path, name in PROOFS:
         script = ROOT / path
 
@@ -493,11 +493,21 @@ def formal_tests(build_dir):
             elif in_tasks and line and not line.startswith("#"):
                 tasks.append(line.split()[0])
         prefix = build_dir / "formal" / script.stem
-        tests += [Test(f"{name}{task}", ["formal"],
-                       ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task],
-                       ROOT)
+
+        def command(task):
+            return ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task]
+
+        # A proof with a prepare task reads and prepares its design once for all of its tasks,
+        # and a failed preparation fails each of them.
+        prepare = None
+        if "prepare" in tasks:
+            tasks.remove("prepare")
+            prepare = Build(script.stem, [(command("prepare"), ROOT)],
+                            build_dir / "logs" / f"{script.stem}_prepare.log")
+            builds.append(prepare)
+        tests += [Test(f"{name}{task}", ["formal"], command(task), ROOT, prepare)
                   for task in tasks]
-    return tests
+    return builds, tests
 
 
 def check_tests(build_dir):
@@ -755,8 +765,9 @@ def main():
         store = runtime / "objects"
     builds, tests = unit_tests(build_dir, runtime, runtime_job, store, args.coverage)
     harness_builds, harness = harness_tests(build_dir, args.coverage)
+    formal_builds, proofs = formal_tests(build_dir)
     simulations = tests + harness
-    tests = [test for test in formal_tests(build_dir) + simulations + check_tests(build_dir)
+    tests = [test for test in proofs + simulations + check_tests(build_dir)
              if selected(test, patterns)]
     if args.coverage:
         check = coverage_check(build_dir, [test for test in simulations if test in tests])
@@ -778,7 +789,7 @@ def main():
             needed.add(job)
             pending += job.after
     builds = [build for build in harness_builds + ([runtime_job] if runtime_job else []) + builds
-              if build in needed]
+              + formal_builds if build in needed]
 
     if args.plan:
         harness_build = next((build for build in harness_builds if build in needed), None)

@@ -1,4 +1,5 @@
 [tasks]
+prepare
 entry_queue prove entries
 entry_bursts prove entries
 entry_total prove entries
@@ -30,6 +31,8 @@ bounded bmc
 
 [options]
 timeout 840
+prepare: mode prep
+prepare: skip_prep on
 prove: mode prove
 prove: depth 1
 # Every cover point is checked at step 15 alone, which each one reaches with the environment
@@ -49,10 +52,15 @@ bmc: abc bmc3
 prove: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top formal_rob mk_pkg.sv mk_row_if.sv mk_axi_read_if.sv mk_beat_if.sv mk_cache_if.sv mk_job_if.sv mk_job_event_if.sv mk_log_if.sv mk_counter_if.sv mk_ram_1r1w.sv mk_rob_tracker.sv mk_rob_lookup.sv mk_rob.sv mk_rob_tracker_chk.sv mk_rob_lookup_chk.sv mk_rob_chk.sv formal_rob.sv
-prep -top formal_rob
-memory_map
-opt -fast
+prepare: read_slang -D FORMAL --top formal_rob mk_pkg.sv mk_row_if.sv mk_axi_read_if.sv mk_beat_if.sv mk_cache_if.sv mk_job_if.sv mk_job_event_if.sv mk_log_if.sv mk_counter_if.sv mk_ram_1r1w.sv mk_rob_tracker.sv mk_rob_lookup.sv mk_rob.sv mk_rob_tracker_chk.sv mk_rob_lookup_chk.sv mk_rob_chk.sv formal_rob.sv
+prepare: prep -top formal_rob
+prepare: memory_map
+prepare: opt -fast
+prepare: write_rtlil ../formal_rob.il
+
+# Every other task reads the design from the prepare task's work folder, which sits beside its
+# own, so prepare must run first with the same prefix.
+~prepare: read_rtlil ../../rob_tags_prepare/formal_rob.il
 
 # lookup and order stand on their own invariants of the cycle before, ids and regions add lookup
 # and order of the same cycle, and the groups above them all four. The slot groups are proved for
