@@ -80,8 +80,10 @@ elab/%/asap7:
 # The harness with coverage, as the test runner builds it. A failed build does not hold back
 # the runners, because the test runner builds it again and fails every top-level test.
 harness:
+	@mkdir -p $(BUILD)/logs
 	+@$(STEP_START); $(MAKE) --no-print-directory tb BUILD=$(abspath $(BUILD)) TB_COVERAGE=1 \
-	  || echo "harness: build failed"; $(STEP_END)
+	  > $(BUILD)/logs/harness.log 2>&1 || { tail -20 $(BUILD)/logs/harness.log; \
+	  echo "harness: build failed, see $(BUILD)/logs/harness.log"; }; $(STEP_END)
 
 # every test and unit bench runs with coverage and the check named coverage ends the run
 test:
