@@ -106,6 +106,8 @@ test plan in `doc/verification.rst` and the mutation table in
 The test command is `make ci`. It runs `lint`, `elab`, `test`, `mutants` and
 `model` in one make, so that every build, test, proof task and mutant shares
 `JOBS` processes (default: the number of CPUs), and each step prints its time.
+The top-level harness is built first (step `harness`) beside lint, elab and
+the models, and the test and mutant runners start once it is built.
 `make test` runs every unit testbench and top-level test with coverage, the
 tasks of the reorder-buffer and update-table proofs (entries `formal_<task>`
 and `formal_update_<task>`), the Python
@@ -270,7 +272,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
-| `make formal` time | The 28 reorder-buffer tasks with the write stage took 31 minutes of wall time two at a time on a shared machine (load 5 to 9), 3,677 s of task time, longest 464 s (`formal_entry_queue`, 206 s in another run). Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. The twelve update-table tasks take 49 s of task time. About 6 minutes are expected on 8 cores, not measured alone. |
+| `make formal` time | The reorder-buffer design is read and prepared once per run (`build rob_tags`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time: 2,130 s for the 28 reorder-buffer tasks, longest 347 s (`formal_tracker_bursts`) and 321 s (`formal_entry_queue`), and 85 s for the twelve update-table tasks. Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
