@@ -261,17 +261,16 @@ Running
 into ``BUILD/mutants/ID/`` for each row, finds the line (at its number, or else
 the nearest line that still holds the old text), applies the change and runs
 the row's test through ``dv/run_tests.py`` inside the copy. Rows start longest
-first by the times in ``dv/times.txt``, except that the first row of each test
-goes ahead of the test's other rows, and these start only when it has ended,
-because the copies of one unit testbench share the compiled objects that do not
-depend on the mutated line. A copy builds its unit testbench with the coverage
-flags of the test runner and copies these objects from ``BUILD/objects``, and
-a row does not start while a test runner is building one of its unit
-testbenches there. Under ``make ci`` the rows start after the top-level harness
-build. Coverage counters change no check of a testbench, and the longest unit
-test run with coverage (``row_addr:2``, 21 seconds in ``dv/times.txt``) is far
-within ``--timeout``. ``--list`` prints the rows in start order with their
-expected times, and each run writes the times of its rows to
+first by the times in ``dv/times.txt``. A copy builds its unit testbench with
+the coverage flags of the test runner and copies from ``BUILD/objects`` the
+compiled objects that do not depend on the mutated line, and a row does not
+start while a test runner is building one of its unit testbenches there, so no
+row waits for another row of its test. Under ``make ci`` the rows start after
+the top-level harness build. Coverage counters change no check of a testbench.
+A mutant that stalls a testbench is stopped by its cycle watchdog, and with
+coverage on a loaded machine that took M33's ``row_cache`` runs more than 600
+seconds, so ``--timeout`` is 1,800 seconds. ``--list`` prints the rows in start
+order with their expected times, and each run writes the times of its rows to
 ``BUILD/mutants/times.txt``. The variants of a
 unit test run one after another, each with both seeds, until one of them kills
 the mutant. ``JOBS`` mutants run at once, and ``--ids`` runs only the named

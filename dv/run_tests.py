@@ -658,8 +658,6 @@ def mutant_rows(build_dir):
         if words[:1] != ["queue"]:
             continue
         rows[words[1]] = Row(words[1], float(words[3]), words[2])
-        if words[4:5] == ["after"]:
-            rows[words[1]].after.append(rows[words[5]])
     return list(rows.values())
 
 

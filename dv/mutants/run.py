@@ -319,7 +319,9 @@ def main():
     parser.add_argument("--build", default="build/ci", help="output folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="processes at once when not run under a make jobserver")
-    parser.add_argument("--timeout", type=int, default=600, help="seconds per test run")
+    # A mutant that stalls a unit testbench is stopped by the testbench's cycle watchdog, which
+    # takes M33's row_cache run more than 600 s with coverage on a loaded machine.
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=3600,
                         help="seconds for the build of a mutant's test or its eqy proof")
     parser.add_argument("--ids", default="", help="run only these rows")
@@ -380,22 +382,14 @@ def main():
             continue
         queue.append(row)
 
-    # The longest rows start first, except that the first row of each test goes ahead of the
-    # test's other rows. These wait until it has ended, so that they copy the objects it
-    # compiled instead of compiling the same ones beside it.
+    # The longest rows start first. Every copy of a unit testbench takes its unchanged objects
+    # from the test runner's build, so no row waits for another. A row killed only by the cycle
+    # watchdog (M33) runs longest, so it must not hold back the other rows of its test.
     expected = read_times(TIMES)
     queue.sort(key=lambda row: -expected.get(row["id"], 60.0))
-    firsts = {}
-    for row in queue:
-        if not row["status"].startswith("equivalent"):
-            firsts.setdefault(row["test"], row["id"])
-    queue.sort(key=lambda row: firsts.get(row["test"], row["id"]) != row["id"])
-    after = {row["id"]: firsts[row["test"]] for row in queue
-             if not row["status"].startswith("equivalent") and firsts[row["test"]] != row["id"]}
     if args.list:
         for row in queue:
-            print(f"queue {row['id']} {row['test']} {expected.get(row['id'], 60.0):.0f}"
-                  + (f" after {after[row['id']]}" if row["id"] in after else ""))
+            print(f"queue {row['id']} {row['test']} {expected.get(row['id'], 60.0):.0f}")
         return 0
 
     # Every mutant in its own copy, each holding one slot of the jobs, and the Verilator runtime
@@ -405,11 +399,9 @@ def main():
     runtime = runtime_build(build / "mutants" / "runtime", coverage=True)
     seconds = {}
 
-    # A row's chain, which it bids for a slot against the test runner under make ci, counts the
-    # rows that wait for it. The copies' own runners take no part in the bids.
+    # A row's chain is what it bids for a slot against the test runner under make ci. The
+    # copies' own runners take no part in the bids.
     plan = {row["id"]: Row(row["id"], expected.get(row["id"], 60.0)) for row in queue}
-    for name, first in after.items():
-        plan[name].after.append(plan[first])
     chain = chains(list(plan.values()), args.jobs, lambda job: job.seconds)
     chain = {name: chain[job] for name, job in plan.items()}
     env = {name: value for name, value in slots.env.items() if name != BIDS}
@@ -436,17 +428,15 @@ def main():
             finally:
                 slots.release(token)
 
-        # Rows start in queue order as slots free up, each once the row it waits for has ended
-        # and the test runner has ended the builds of its benches, which it stores in objects.
+        # Rows start in queue order as slots free up, each once the test runner has ended the
+        # builds of its benches, which it stores in objects.
         benches = {row["id"]: {name.partition(":")[0] for name in tests.get(row["test"], [])}
                    for row in queue}
-        waiting, running, ended = list(queue), set(), set()
+        waiting, running = list(queue), set()
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(queue))) as pool:
             while waiting or running:
                 starved = False
                 for row in list(waiting):
-                    if row["id"] in after and after[row["id"]] not in ended:
-                        continue
                     if any(building(build / "objects", bench) for bench in benches[row["id"]]):
                         continue
                     token = slots.try_acquire(chain[row["id"]])
@@ -466,7 +456,6 @@ def main():
                 for future in finished:
                     running.remove(future)
                     row, outcome, detail, seconds[row["id"]] = future.result()
-                    ended.add(row["id"])
                     outcomes[row["id"]] = outcome
                     if outcome in ("killed", "equivalent"):
                         passed += 1
