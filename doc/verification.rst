@@ -2122,9 +2122,9 @@ ended. The mutant runner starts a row only when no live run marks a testbench of
 the row's test, so under ``make ci`` the rows wait for the test runner's build
 and copy from it. When that build failed, or no test runner marks the testbench
 (``dv/mutants/run.py --ids`` alone), the copy compiles what it does not find.
-The first row of each unit test still runs ahead of the test's other rows, and
-these wait until it has ended, so that they copy its objects when no test runner
-has stored them. The folder takes about 175 MB for the row address testbench
+The rows of one unit test start together, so a row killed only by the cycle
+watchdog (M33) holds back none of the others, and without a test runner's
+objects each copy compiles its own. The folder takes about 175 MB for the row address testbench
 with coverage.
 
 The top-level harness of a copy is built whole and without coverage. Its compile
