@@ -165,8 +165,10 @@ JobPrediction JobPrediction::or_aborted() const {
   JobPrediction a = *this;
   a.statuses.clear();
   a.statuses.insert(kStatusAborted);
+
+  // a write error never decides the status of an aborted job
   for (uint32_t status : statuses)
-    if (status != kStatusOk && status != kStatusOkFlagged) a.statuses.insert(status);
+    if (status != kStatusOk && status != kStatusOkFlagged && status != kStatusWriteError) a.statuses.insert(status);
   a.flagged_min = 0;
   a.bags_written_min = 0;
   a.outputs.clear();
@@ -183,6 +185,34 @@ JobPrediction JobPrediction::aborted_unread(uint32_t seq) {
   p.descriptor_read = false;
   p.statuses = {kStatusAborted};
   return p;
+}
+
+JobPrediction JobPrediction::aborted_before_start() const {
+  JobPrediction a = *this;
+  a.statuses = {kStatusAborted};
+  a.flagged_min = a.flagged_max = 0;
+  a.bags_written_min = a.bags_written_max = 0;
+  a.outputs.clear();
+  a.log_required.clear();
+  a.log_optional_codes.clear();
+  a.write_error_ranges.clear();
+  a.log_bounded.clear();
+  a.log_possible.clear();
+  a.rows = 0;
+  a.row_beats = 0;
+
+  // every row keeps its value before the job and takes no write
+  ScatterPrediction& s = a.scatter;
+  for (ScatterRow& row : s.rows) {
+    row.updates.clear();
+    row.values.resize(1);
+  }
+  s.gradients.clear();
+  s.any_prefix = true;
+  s.rows_written_min = s.rows_written_max = 0;
+  s.read_beats_min = s.read_beats_max = 0;
+  s.entries[0] = s.entries[1] = 0;
+  return a;
 }
 
 std::string JobPrediction::check_record(const CompletionRecord& record) const {
@@ -455,7 +485,6 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
   p.log_possible = logs;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_errors) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     p.bags_written_min = 0;
@@ -709,6 +738,7 @@ void Model::predict_scatter(JobPrediction& p) const {
     const uint64_t beats = row_beat_count(g.address, g.bytes);
     for (uint32_t port = 0; port < 2; port++) {
       if (!(g.ports >> port & 1)) continue;
+      s.entries[port]++;
       s.read_beats_min += beats;
       s.read_beats_max += beats;
       if (g.read_error) logs.push_back({kLogRowRead, kSourcePort0 + port, seq, g.address});
@@ -719,6 +749,7 @@ void Model::predict_scatter(JobPrediction& p) const {
     const uint32_t source = kSourcePort0 + row.port;
     const uint64_t beats = row_beat_count(row.address, size);
     s.by_address_[row.address] = k;
+    s.entries[row.port] += row.occurrences;
     s.read_beats_min += beats;
     s.read_beats_max += beats * row.occurrences;
     if (row.read_error) {
@@ -744,7 +775,6 @@ void Model::predict_scatter(JobPrediction& p) const {
   p.bags_written_min = p.bags_written_max = d.bags;
   if (!abort_causes.empty()) {
     p.statuses = abort_causes;
-    if (write_error) p.statuses.insert(kStatusWriteError);
     p.flagged_min = 0;
     p.flagged_max = flagged;
     for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);

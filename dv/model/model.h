@@ -197,6 +197,9 @@ struct ScatterPrediction {
   uint64_t rows_written_max = 0;
   uint64_t read_beats_min = 0;
   uint64_t read_beats_max = 0;
+  // reorder-buffer entries of each port: a gradient load per bag with an index on the port, and every
+  // occurrence the port applies, joins included
+  uint64_t entries[2] = {0, 0};
 
   const ScatterRow* row_containing(uint64_t address) const;
 
@@ -260,6 +263,9 @@ struct JobPrediction {
   JobPrediction or_aborted() const;
   // a job aborted before its descriptor was read
   static JobPrediction aborted_unread(uint32_t seq);
+  // a job whose abort was taken after its fetch and before it started: nothing read, written or logged
+  // but its job-aborted entry
+  JobPrediction aborted_before_start() const;
   // check a completion record against this prediction; returns an empty string when it fits
   std::string check_record(const CompletionRecord& record) const;
   // check the rows of a scatter-add job in memory once its record has the given status, leaving out the rows
