@@ -239,49 +239,56 @@ void test_open_scatter_abort_read_log(Env& env) {
   const std::vector<uint64_t> even = rows_of_port(0, 8);
   const std::vector<uint64_t> odd = rows_of_port(1, 8);
 
-  // software abort once a failing row read on port 0 and a failing gradient read on port 1 are issued
-  const Table table = env.create_table(610, 64, 16, mk::kFp32);
-  const uint64_t failing = even[0];
-  JobSpec spec = scatter_job(table, {{failing, even[1], odd[0], even[2]}, {odd[1], odd[2], odd[3]}, {even[3], odd[4]}},
-                             mk::kWeightedSum);
-  spec.stride_extra = 128;
-  const mk::JobDescriptor d = env.build_job(spec);
-  const uint64_t gradient = d.gradient_address(1);
-  add_error(env, row_address(table, failing) + 4, false);
-  add_error(env, gradient + 8, false, kRespDecerr);
-  delay_rows(env, table, failing, 1, kLateCycles);
-  delay_bytes(env, gradient, 64, kLateCycles);
-
   ReadWatch watch(env);
-  const size_t row_read = watch.add(0, row_address(table, failing), table.pitch());
-  const size_t gradient_read = watch.add(1, gradient, 64);
-  const uint32_t seq = env.submit(d);
-  const mk::JobPrediction& p = env.prediction(seq);
-  bool row_fails = false;
-  for (const mk::ScatterRow& row : p.scatter.rows) row_fails |= row.index == failing && row.read_error;
-  if (!row_fails || p.scatter.gradients.size() != 3 || !p.scatter.gradients[1].read_error ||
-      p.scatter.gradients[1].ports != 2u)
-    fail(format("%s: the model does not predict the failing row read on port 0 and gradient read on port 1", name));
-  env.h.run_until([&] { return watch[row_read].issued != UINT64_MAX && watch[gradient_read].issued != UINT64_MAX; },
-                  20000, "the failing reads");
-  const AbortResult result = env.abort_job(seq);
-  if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
-  finish(env, name);
-  expect_status(env, seq, mk::kStatusAborted);
-  printf("%s: abort in cycle %llu, failing row answered in %llu, failing gradient in %llu\n", name,
-         (unsigned long long)result.cycle, (unsigned long long)watch[row_read].answered,
-         (unsigned long long)watch[gradient_read].answered);
-  if (watch[row_read].answered <= result.cycle || watch[gradient_read].answered <= result.cycle)
-    fail(format("%s: a failing read was answered before the abort", name));
-  if (log_count(env, mk::kLogRowRead, seq))
-    fail(format("%s: %zu row read errors logged, whose responses all came after the software abort", name,
-                log_count(env, mk::kLogRowRead, seq)));
-  clear_delays(env);
-  clear_errors(env);
+
+  // ABORT_JOB, then ABORT_QUEUE, once a failing row read on port 0 and a failing gradient read on
+  // port 1 are issued
+  for (int round = 0; round < 2; round++) {
+    const bool queue = round == 1;
+    const Table table = env.create_table(610 + round, 64, 16, mk::kFp32);
+    const uint64_t failing = even[0];
+    JobSpec spec =
+        scatter_job(table, {{failing, even[1], odd[0], even[2]}, {odd[1], odd[2], odd[3]}, {even[3], odd[4]}},
+                    mk::kWeightedSum);
+    spec.stride_extra = 128;
+    const mk::JobDescriptor d = env.build_job(spec);
+    const uint64_t gradient = d.gradient_address(1);
+    add_error(env, row_address(table, failing) + 4, false);
+    add_error(env, gradient + 8, false, kRespDecerr);
+    delay_rows(env, table, failing, 1, kLateCycles);
+    delay_bytes(env, gradient, 64, kLateCycles);
+
+    const size_t row_read = watch.add(0, row_address(table, failing), table.pitch());
+    const size_t gradient_read = watch.add(1, gradient, 64);
+    const uint32_t seq = env.submit(d);
+    const mk::JobPrediction& p = env.prediction(seq);
+    bool row_fails = false;
+    for (const mk::ScatterRow& row : p.scatter.rows) row_fails |= row.index == failing && row.read_error;
+    if (!row_fails || p.scatter.gradients.size() != 3 || !p.scatter.gradients[1].read_error ||
+        p.scatter.gradients[1].ports != 2u)
+      fail(format("%s: the model does not predict the failing row read on port 0 and gradient read on port 1",
+                  name));
+    env.h.run_until([&] { return watch[row_read].issued != UINT64_MAX && watch[gradient_read].issued != UINT64_MAX; },
+                    20000, "the failing reads");
+    const AbortResult result = queue ? env.abort_queue() : env.abort_job(seq);
+    if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
+    finish(env, name);
+    expect_status(env, seq, mk::kStatusAborted);
+    printf("%s: %s in cycle %llu, failing row answered in %llu, failing gradient in %llu\n", name,
+           queue ? "ABORT_QUEUE" : "ABORT_JOB", (unsigned long long)result.cycle,
+           (unsigned long long)watch[row_read].answered, (unsigned long long)watch[gradient_read].answered);
+    if (watch[row_read].answered <= result.cycle || watch[gradient_read].answered <= result.cycle)
+      fail(format("%s: a failing read was answered before the abort", name));
+    if (log_count(env, mk::kLogRowRead, seq))
+      fail(format("%s: %zu row read errors logged, whose responses all came after the software abort", name,
+                  log_count(env, mk::kLogRowRead, seq)));
+    clear_delays(env);
+    clear_errors(env);
+  }
 
   // abort rule: a failing read on port 0 aborts the job while a failing read on port 1, issued first,
   // is answered late
-  const Table other = env.create_table(611, 64, 16, mk::kFp32);
+  const Table other = env.create_table(612, 64, 16, mk::kFp32);
   const uint64_t aborting = even[1];
   const uint64_t late = odd[0];
   add_error(env, row_address(other, aborting) + 20, false);
