@@ -481,25 +481,26 @@ void test_open_scatter_abort_before_start(Env& env) {
   finish(env, name);
   expect_hits(env, table, bags, "open_scatter_abort_before_start: lines filled");
 
-  // aborted while a gather job ahead of it runs on rows answered late, then while a finished job
-  // ahead waits in its slot for room in a completion ring of two records
-  for (int round = 0; round < 2; round++) {
-    const bool ring_full = round == 1;
-    if (ring_full) {
+  // A scatter-add job that never starts: aborted while a gather job ahead of it runs on rows answered
+  // late, aborted while a finished job ahead waits in its slot for room in a completion ring of two
+  // records, aborted while held behind four full slots, and an invalid job and a job of zero bags.
+  enum Case { kRunningAhead, kRingFull, kHeld, kNotRun };
+  for (const Case kind : {kRunningAhead, kRingFull, kHeld, kNotRun}) {
+    if (kind == kRingFull) {
       env.disable_ring();
       env.configure(8, 1, true);
       env.auto_consume = false;
-    } else {
-      delay_rows(env, slow, 0, slow.rows(), kLateCycles);
     }
+    if (kind == kRunningAhead || kind == kHeld) delay_rows(env, slow, 0, slow.rows(), kLateCycles);
     env.clear_counters();
-    const uint32_t ahead = ring_full ? 3 : 1;
+    // four jobs fill the slots and two more may be fetched beyond them
+    const uint32_t ahead = kind == kRunningAhead ? 1 : kind == kNotRun ? 0 : kind == kRingFull ? 3 : 6;
     for (uint32_t k = 0; k < ahead; k++) env.post(env.build_job(spec_for(slow, env.random_bags(8, 1, 8, slow.rows()))));
     const Bags updates = env.random_bags(10, 1, 8, table.rows());
     uint64_t indices = 0;
     for (const auto& bag : updates) indices += bag.size();
     const mk::JobDescriptor d = env.build_job(scatter_job(table, updates, mk::kWeightedSum));
-    forbid_arrays(env, d, indices);
+    if (kind != kHeld) forbid_arrays(env, d, indices);
 
     // no read of the table or of the gradients, and no row write
     const uint64_t gradient_end = d.gradient_address(d.bags);
@@ -513,31 +514,51 @@ void test_open_scatter_abort_before_start(Env& env) {
       };
     const uint64_t writes_before = env.h.row_write[0].bursts_accepted + env.h.row_write[1].bursts_accepted;
 
-    const size_t records = env.record_count() + (ring_full ? 2 : 0);
-    const uint32_t seq = env.post(d);
-    env.ring();
-    if (ring_full) env.wait_records(records);
-    env.h.run_until([&] { return env.read(reg::kSqHead) > seq; }, 20000, "the scatter-add descriptor fetch");
-    if (env.record_count() > records)
-      fail(format("%s: %zu records written before the abort, so the job ahead has committed", name,
-                  env.record_count()));
-    const AbortResult result = env.abort_job(seq);
-    if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
-    env.set_alternatives(seq, {env.prediction(seq).aborted_before_start()});
-    if (ring_full) {
-      env.h.run(500);
-      env.auto_consume = true;
+    const char* what = "";
+    if (kind == kNotRun) {
+      what = "an invalid job and a job of zero bags";
+      JobSpec invalid = scatter_job(table, updates, mk::kMax);
+      const uint32_t invalid_seq = submit(env, invalid);
+      const uint32_t empty_seq = submit(env, scatter_job(table, {}));
+      finish(env, name);
+      expect_status(env, invalid_seq, mk::kStatusInvalid);
+      expect_status(env, empty_seq, mk::kStatusOk);
+    } else {
+      const size_t records = env.record_count() + (kind == kRingFull ? 2 : 0);
+      const uint32_t seq = env.post(d);
+      env.ring();
+      if (kind == kRingFull) env.wait_records(records);
+      if (kind == kHeld) {
+        what = "abort held behind four full slots";
+        env.h.run_until([&] { return env.read(reg::kSqHead) >= seq; }, 20000, "the fetches of the jobs ahead");
+        env.h.run(50);
+        if (env.read(reg::kSqHead) != seq) fail(format("%s: %s, the scatter-add descriptor was fetched", name, what));
+      } else {
+        what = kind == kRingFull ? "job ahead waiting for room in the completion ring" : "gather job ahead running";
+        env.h.run_until([&] { return env.read(reg::kSqHead) > seq; }, 20000, "the scatter-add descriptor fetch");
+      }
+      if (env.record_count() > records)
+        fail(format("%s: %zu records written before the abort, so a job ahead has committed", name,
+                    env.record_count()));
+      const AbortResult result = env.abort_job(seq);
+      const uint32_t outcome = kind == kHeld ? reg::kAbortHeld : reg::kAbortTaken;
+      if (result.outcome != outcome)
+        fail(format("%s: %s, abort outcome %u, expected %u", name, what, result.outcome, outcome));
+      if (kind != kHeld) env.set_alternatives(seq, {env.prediction(seq).aborted_before_start()});
+      if (kind == kRingFull) {
+        env.h.run(500);
+        env.auto_consume = true;
+      }
+      finish(env, name);
+      expect_status(env, seq, mk::kStatusAborted);
     }
-    finish(env, name);
-    expect_status(env, seq, mk::kStatusAborted);
     for (auto& port : env.h.row) port.on_request = nullptr;
     const uint64_t writes = env.h.row_write[0].bursts_accepted + env.h.row_write[1].bursts_accepted - writes_before;
-    printf("%s: %s, %llu reads of the table or the gradients and %llu row write bursts\n", name,
-           ring_full ? "job ahead waiting for room in the completion ring" : "gather job ahead running",
+    printf("%s: %s, %llu reads of the table or the gradients and %llu row write bursts\n", name, what,
            (unsigned long long)stray_reads, (unsigned long long)writes);
-    if (stray_reads || writes) fail(format("%s: the aborted job read or wrote rows", name));
+    if (stray_reads || writes) fail(format("%s: %s: rows or gradients read or rows written", name, what));
     clear_delays(env);
-    expect_hits(env, table, bags, "open_scatter_abort_before_start: after the abort");
+    expect_hits(env, table, bags, "open_scatter_abort_before_start: after the job");
   }
 
   // a scatter-add job that starts, on another table, invalidates the lines, so the check above can fail
