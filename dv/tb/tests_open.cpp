@@ -493,7 +493,7 @@ void test_open_scatter_abort_before_start(Env& env) {
     }
     if (kind == kRunningAhead || kind == kHeld) delay_rows(env, slow, 0, slow.rows(), kLateCycles);
     env.clear_counters();
-    // four jobs fill the slots and two more may be fetched beyond them
+    // a held abort needs four jobs in the slots and two more fetched beyond them
     const uint32_t ahead = kind == kRunningAhead ? 1 : kind == kNotRun ? 0 : kind == kRingFull ? 3 : 6;
     for (uint32_t k = 0; k < ahead; k++) env.post(env.build_job(spec_for(slow, env.random_bags(8, 1, 8, slow.rows()))));
     const Bags updates = env.random_bags(10, 1, 8, table.rows());
