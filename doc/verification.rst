@@ -1066,6 +1066,35 @@ otherwise it runs with the ``short`` profile and clock gating on.
      - Every index names one row, shared bandwidth. Reports cycles and data
        cycles.
      -
+   * - ``open_scatter_stalls``
+     - ``COUNT_STALLS`` on port 0. 300 joins of one row answered 4,000
+       cycles late (301 entries) must count between 2,000 and the job's
+       cycles. Waits for room for a row (80 rows answered late), for room in
+       the gradient buffer (12 bags of one FP32 row of dimension 1,024, first
+       gradient late) and for a row's write-back (AW held 2,000 cycles) must
+       each count 0, and each case checks that its wait happened.
+     -
+   * - ``open_scatter_abort_read_log``
+     - A failing row read and a failing gradient read answered 3,000 cycles
+       after ``ABORT_JOB``, then after ``ABORT_QUEUE``, log no code 2
+       entry. Under the abort rule a failing read on port 1 answered 3,000
+       cycles after the aborting entry was read is not logged either.
+     -
+   * - ``open_write_error_abort``
+     - A row write error answered before a software abort, a row write whose
+       AW came before the abort and whose error response came after it, and
+       an output write error answered before an abort. Each job ends ABORTED
+       with the write error logged.
+     -
+   * - ``open_scatter_abort_before_start``
+     - Scatter-add jobs that never start: aborted while a gather job ahead
+       runs, aborted while a finished job ahead waits for room in the
+       completion ring, held behind six jobs, an invalid job and a job of
+       zero bags. None may read an array, row or gradient or write a row,
+       and a later gather must hit on all 64 rows. A scatter-add job that
+       starts must then leave no hit, which shows that the check sees an
+       invalidation.
+     -
 
 The rows of a job that a later scatter-add job of the same phase updates
 again are checked through that later job, whose prediction starts from the
