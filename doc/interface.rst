@@ -276,7 +276,8 @@ record per descriptor, in sequence order, at ``CQ_TAIL``. Software consumes
 records and writes its count to ``CQ_HEAD``. The block never writes a record
 while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. The finished job
 then keeps its job slot until there is room, and the block stops fetching once
-all four job slots are held.
+all four job slots are held by jobs that wait for room. Jobs that are still
+running do not stop fetching (see the limit under Jobs).
 
 Jobs
 ~~~~
@@ -1214,7 +1215,8 @@ Ordering between requests
      - Rows allocated after the invalidate use no older data. Results never
        depend on the order.
    * - Completion ring full
-     - The record waits in its slot. Fetching stops when every slot is held.
+     - The record waits in its slot. Fetching stops when every slot holds a
+       job that waits for room.
    * - APB access while Stopped
      - ``pready`` stays low until the block runs again.
    * - Two bags written to overlapping output bytes (possible only across
