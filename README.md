@@ -285,5 +285,4 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Reads of rows already in the reorder buffer after an abort | A row that holds a reorder-buffer entry when its job is aborted, and whose read waits for `arready` or a cache lookup, is still read, as the specification states. |
 | A non-mean bag behind a mean bag waits | A chunk that skips the dividers waits until no mean chunk is ahead, so a bag that follows a mean bag can wait up to 15 cycles. |
 | Row errors on discarded rows | A row of an already aborted job is discarded without a log entry, as the specification states. |
-| Scatter-add cases the specification leaves open | The specification does not yet state whether `COUNT_STALLS` counts scatter-add cycles in which the reorder buffer takes no update-table request, whether error responses to a scatter-add job's reads after its abort are logged, which status a job ends with after a row-write error and a later abort, or whether a scatter-add job aborted before it starts still invalidates the cache. |
 | Gated clocks in Verilator | With two chained clock gates in one lane group, Verilator 5.052 misordered a transfer in one earlier build. Lane groups keep one gate each. |
