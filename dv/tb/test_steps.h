@@ -51,14 +51,29 @@ inline uint64_t rows_in_flight(Env& env) { return env.h.row[0].outstanding() + e
 
 inline uint64_t row_address(const Table& table, uint64_t row) { return table.base() + row * table.pitch(); }
 
-// an error response on every read of the given bytes
-inline void add_read_error(Env& env, uint64_t address, uint8_t response, uint64_t size = 1) {
+// an error response on every read or every write of the given bytes
+inline mk::ErrorRange error_at(uint64_t address, uint8_t response, bool write, uint64_t size = 1) {
   mk::ErrorRange range;
   range.base = address;
   range.size = size;
   range.response = response;
+  range.on_read = !write;
+  range.on_write = write;
+  return range;
+}
+
+inline void add_error(Env& env, const mk::ErrorRange& range) {
   env.h.errors.push_back(range);
   env.model.add_error(range);
+}
+
+inline void add_read_error(Env& env, uint64_t address, uint8_t response, uint64_t size = 1) {
+  add_error(env, error_at(address, response, false, size));
+}
+
+inline void clear_errors(Env& env) {
+  env.h.errors.clear();
+  env.model.clear_errors();
 }
 
 // first and last 64-byte line of a row

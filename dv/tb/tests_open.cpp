@@ -27,22 +27,6 @@ std::vector<uint64_t> rows_of_port(uint32_t port, size_t count, uint64_t first =
   return rows;
 }
 
-void add_error(Env& env, uint64_t address, bool write, uint8_t response = kRespSlverr) {
-  mk::ErrorRange range;
-  range.base = address;
-  range.size = 1;
-  range.response = response;
-  range.on_read = !write;
-  range.on_write = write;
-  env.h.errors.push_back(range);
-  env.model.add_error(range);
-}
-
-void clear_errors(Env& env) {
-  env.h.errors.clear();
-  env.model.clear_errors();
-}
-
 void delay_bytes(Env& env, uint64_t base, uint64_t size, uint32_t cycles) {
   DelayRange range;
   range.base = base;
@@ -253,8 +237,8 @@ void test_open_scatter_abort_read_log(Env& env) {
     spec.stride_extra = 128;
     const mk::JobDescriptor d = env.build_job(spec);
     const uint64_t gradient = d.gradient_address(1);
-    add_error(env, row_address(table, failing) + 4, false);
-    add_error(env, gradient + 8, false, kRespDecerr);
+    add_error(env, error_at(row_address(table, failing) + 4, kRespSlverr, false));
+    add_error(env, error_at(gradient + 8, kRespDecerr, false));
     delay_rows(env, table, failing, 1, kLateCycles);
     delay_bytes(env, gradient, 64, kLateCycles);
 
@@ -291,8 +275,8 @@ void test_open_scatter_abort_read_log(Env& env) {
   const Table other = env.create_table(612, 64, 16, mk::kFp32);
   const uint64_t aborting = even[1];
   const uint64_t late = odd[0];
-  add_error(env, row_address(other, aborting) + 20, false);
-  add_error(env, row_address(other, late) + 36, false, kRespDecerr);
+  add_error(env, error_at(row_address(other, aborting) + 20, kRespSlverr, false));
+  add_error(env, error_at(row_address(other, late) + 36, kRespDecerr, false));
   delay_rows(env, other, late, 1, kLateCycles);
   JobSpec rule = scatter_job(other, {{late, aborting, even[2]}, {even[3], odd[2]}}, mk::kMean);
   rule.abort_rule = true;
@@ -344,7 +328,7 @@ mk::JobDescriptor write_error_job(Env& env, const Table& table, uint64_t* writte
   const std::vector<uint64_t> odd = rows_of_port(1, 65);
   const std::vector<uint64_t> even = rows_of_port(0, 8);
   *written = odd[0];
-  add_error(env, row_address(table, odd[0]) + 8, true);
+  add_error(env, error_at(row_address(table, odd[0]) + 8, kRespSlverr, true));
   for (uint64_t row : even) delay_rows(env, table, row, 1, kLateCycles);
   return env.build_job(scatter_job(table, {odd, even}, mk::kWeightedSum));
 }
@@ -425,7 +409,7 @@ void test_open_write_error_abort(Env& env) {
     JobSpec spec = spec_for(table, {{1, 2}, {10, 11}, {12, 13, 14}, {15}, {16, 17}});
     spec.stride_extra = 64;
     const mk::JobDescriptor d = env.build_job(spec);
-    add_error(env, d.output_base + 4, true);
+    add_error(env, error_at(d.output_base + 4, kRespSlverr, true));
     uint64_t error_cycle = UINT64_MAX;
     const auto output_hook = env.h.control_write.on_response;
     env.h.control_write.on_response = [&, output_hook](const WriteBurst& burst, uint64_t cycle) {

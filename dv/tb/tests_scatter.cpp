@@ -382,26 +382,6 @@ void test_scatter_range(Env& env) {
   expect_status(env, 2, mk::kStatusOk);
 }
 
-mk::ErrorRange error_at(uint64_t address, uint8_t response, bool write) {
-  mk::ErrorRange range;
-  range.base = address;
-  range.size = 1;
-  range.response = response;
-  range.on_read = !write;
-  range.on_write = write;
-  return range;
-}
-
-void add_error(Env& env, const mk::ErrorRange& range) {
-  env.h.errors.push_back(range);
-  env.model.add_error(range);
-}
-
-void clear_errors(Env& env) {
-  env.h.errors.clear();
-  env.model.clear_errors();
-}
-
 // Row 11's read answers SLVERR and row 20's write DECERR under the zero rule. Under the abort rule
 // row 11's read answers DECERR and aborts the job, which normally drops row 20 before it closes, so
 // the SLVERR placed on its write is not expected to be given.
