@@ -141,7 +141,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
-| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant` and `mk_ctl_axi` (table below). `mk_row_cache` stopped in clock-tree synthesis and `mk_job_engine` in detailed routing (known issues), and the other units were not laid out | `make pnr UNIT=name` |
+| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` stopped in clock-tree synthesis (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,523 of 3,527), 99.9% of branches (1,464 of 1,466), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
@@ -239,13 +239,16 @@ routing:
 | `mk_fp_fma` (one lane) | +610.1 | +10.2 | +1,259.3 | +17.7 | 0 | 9,510 | 1,077 | 61 min |
 | `mk_fp_dequant` (one lane) | +783.4 | +10.0 | +1,328.3 | +22.8 | 0 | 5,699 | 604 | 26 min |
 | `mk_ctl_axi` | +652.3 | +20.3 | +839.2 | +22.1 | 0 | 12,019 | 1,378 | 46 min |
+| `mk_job_engine` | +347.7 | +96.2 | +736.6 | +45.8 | 0 | 50,602 | 6,061 | 162 min |
 
 The run times were measured with four cores on a machine with a load average
-of 13 to 27. `make gate` passed on all three routed netlists: the `fp_fma`
-testbench (284,138 vectors), the dequantize part of the `fp_misc` testbench
-(163,840 vectors) and the `ctl_axi` testbench (2,148 reads and 1,860 writes)
-ran on the netlists, and each left a reset from X with every control output
-known.
+of 8 to 27. The job engine's detailed routing took 109 minutes and 13.2 GB.
+`make gate` passed on all four routed netlists: the `fp_fma` testbench
+(284,138 vectors), the dequantize part of the `fp_misc` testbench (163,840
+vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
+`job_engine` testbench (958 job error pulses, 81 scatter-add jobs) ran on the
+netlists, and each left a reset from X with every control output known (19
+outputs of the job engine).
 
 A clean-clone `.ci/run` with an empty home folder took 3,084 s (51 minutes) on
 the 8-core machine while `make power` ran beside it. Lint ended at 143 s, the
@@ -267,7 +270,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 
 | item | reason |
 |---|---|
-| Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine. Of the units that carry the timing risk, `mk_row_cache` with two ways (51,861 cells and 168 macros) failed macro placement at 40% utilization and was stopped in global placement at 25% in earlier attempts. It was then laid out on a core sized from its macros (280 um square, 28% utilization) with `make pnr UNIT=mk_row_cache`. Its macros were placed, and after detailed placement setup was met at the slow corner with ideal clocks (+181.6 ps, on the fill path from the fill-queue head to a data macro's address). The run stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`. The clock tree's delay, about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros, is not accounted for by the port delays, which are set against an ideal clock. A clock tree built on the placed design and timed with OpenSTA outside make left the fill path at +169.5 ps. The unit was not routed, and `make gate` did not run on it. Port delays against a virtual clock that carries the clock tree's delay, or registered cache ports, would be the next attempt. `mk_job_engine` (39,011 cells) was placed and clock-tree synthesized with setup met (worst slack +433.3 ps at the slow corner after clock-tree synthesis) and globally routed, and was stopped at 30% of the first detailed-routing pass (1,549 violations open, 9.4 GB) so that the full-size timing run, which was killed once by the out-of-memory killer beside it, could finish. The other units were not laid out. The pre-placement figures of `make synth` and `make timing` stand for them, so the cache fill path's setup margin (+87.1 ps) is confirmed after placement only with a clock tree built outside the flow. |
+| Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine, so units are laid out one at a time. `mk_row_cache` with two ways (51,861 cells and 168 macros) is a missed target after two attempts. Earlier runs at 40% and 25% utilization failed macro placement or stopped in global placement. The run with the core sized from its macros (280 um square, 28% utilization, `make pnr UNIT=mk_row_cache`) placed every macro and met setup at the slow corner after detailed placement with ideal clocks (+181.6 ps, on the fill path from the fill-queue head to a data macro's address), then stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`. The port delays are set against an ideal clock, while the clock tree adds about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros. A clock tree built on the placed design and timed with OpenSTA outside make left the fill path at +169.5 ps. The cache was not routed, and `make gate` did not run on it. Port delays against a virtual clock that carries the clock tree's delay, or registered cache ports, would be the next attempt. The other units that were not laid out keep the pre-placement figures of `make synth` and `make timing`, so the cache fill path's setup margin (+87.1 ps) is confirmed after placement only with a clock tree built outside the flow. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
