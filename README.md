@@ -250,17 +250,20 @@ vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
 netlists, and each left a reset from X with every control output known (19
 outputs of the job engine).
 
-A clean-clone `.ci/run` with an empty home folder took 3,084 s (51 minutes) on
-the 8-core machine while `make power` ran beside it. Lint ended at 143 s, the
-models at 189 s and elaboration at 306 s. The top-level harness build, which
-shares the job slots with the mutant copies and the proof tasks, took 1,866 s,
-the 69 mutant rows ended at 2,297 s (69 passed) and the 307 tests, proof tasks
-and checks at about 3,070 s. The coverage check of that run missed one cover
-point (`c_row_queue_full`, hit before only by `scatter_random_21`, whose timing
-the reorder buffer's write stage moved), so `scatter_random_shared_40` was
-added. Its data with the 264 data files of the run passes the coverage check
-(figures above). The run before the new schedule took 2,468 s under a heavier
-load.
+A clean-clone `.ci/run` with an empty home folder took 2,109 s (35 minutes)
+on the 8-core machine, with the layout of `mk_job_engine` (four cores, up to
+13.6 GB) running beside it for its first 21 minutes. Lint ended at 173 s, the
+models at 204 s and elaboration at 301 s. The top-level harness build ended at
+506 s, and the runners started after it. The 70 mutant rows ended at 2,103 s
+(70 passed: 63 killed, 7 equivalent), the longest being M50 (780 s, the whole
+harness built in its copy), M33 (561 s, stopped by the testbench watchdog) and
+M22 (535 s). The 313 tests, proof tasks and checks ended at 2,105 s, and the
+coverage check passed (figures above). That run was of the tree before the
+error-response helpers of the tests were gathered in `dv/tb/test_steps.h`,
+after which the 206 top-level tests that use them passed again without
+coverage. `dv/times.txt` was refreshed from it, and
+`dv/run_tests.py --coverage --plan --mutants` now expects 13,332 s of job time
+and an end at 1,667 s on 8 slots.
 
 ## Known issues
 
@@ -281,7 +284,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
-| CI time | A clean-clone `.ci/run` took 3,084 s (51 minutes) on 8 cores with `make power` running beside it, and 2,468 s before the new schedule under a heavier load, both over the customer's 30-minute aim. The top-level harness build took 1,866 s of it, because its compile shares the job slots with the mutant copies and the proof tasks. The run holds 268 tests and checks, 40 proof tasks, 69 mutant rows and the coverage check. Coverage makes the top-level tests about 3.8 times slower and the harness build about 60% longer. Holding the mutant rows until the harness is built is the next step. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
+| CI time | A clean-clone `.ci/run` took 2,109 s (35 minutes) on 8 cores with a unit layout running beside it for its first 21 minutes, over the customer's 30-minute aim, as were the earlier runs of 3,084 s and 2,468 s under heavier load. `make ci` now builds the top-level harness first (506 s in that run), the two runners bid for each free slot by expected chain, mutant copies build their unit testbenches with coverage and copy the test runner's objects, and the reorder-buffer design is prepared once for its 28 proof tasks, which together cut the expected job time from 21,174 s to 13,332 s. The run was not repeated on a quiet machine. M50's copy still builds the whole top-level harness without coverage (780 s of job time), because the harness's compile commands hold the copy's absolute paths, although M50 changes only three of its 268 generated files. Sharing those objects is the next step. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
