@@ -399,6 +399,13 @@ a simulated reset cycle, the equivalent rows were run again with M64 and M72
 (``run.py --jobs 2 --ids``). M22 was proved in 4.5 minutes and M13 and M46 in
 2 seconds each.
 
+The whole table of 70 rows ran in a clean-clone ``make ci`` on 8 cores, beside
+a unit layout for its first part, and printed ``70 rows: 63 killed, 7
+equivalent, 0 waived``. The mutant step took 1,597 s from the end of the
+harness build. M50 took 780 s, M33 561 s (its ``row_cache`` runs with coverage
+stopped by the watchdog) and M22 535 s, and most unit rows took 5 to 15 s once
+their objects were copied.
+
 .. list-table::
    :header-rows: 1
 
