@@ -283,6 +283,7 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
+| Checks of the scatter-add rulings | The environment checks `COUNT_STALLS` of scatter-add jobs only against an upper bound (cycles in which a port could wait), and a lower bound only in `open_scatter_stalls`. The check that no read error answered after an abort is logged counts the two bursts of a row split at 4 KB as two reads, so such a row could log twice unnoticed, and it is skipped when the harness knows no abort time (no software abort and the aborting entry not read by the abort watch). No random test gets an error response after an abort, so the rule is exercised by `open_scatter_abort_read_log` alone. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
 | CI time | A clean-clone `.ci/run` took 2,109 s (35 minutes) on 8 cores with a unit layout running beside it for its first 21 minutes, over the customer's 30-minute aim, as were the earlier runs of 3,084 s and 2,468 s under heavier load. `make ci` now builds the top-level harness first (506 s in that run), the two runners bid for each free slot by expected chain, mutant copies build their unit testbenches with coverage and copy the test runner's objects, and the reorder-buffer design is prepared once for its 28 proof tasks, which together cut the expected job time from 21,174 s to 13,332 s. The run was not repeated on a quiet machine. M50's copy still builds the whole top-level harness without coverage (780 s of job time), because the harness's compile commands hold the copy's absolute paths, although M50 changes only three of its 268 generated files. Sharing those objects is the next step. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
