@@ -14,8 +14,8 @@ on memory timing.
 The `ID` register reads 0x4D4B0101, whose `VERSION_MAJOR` and `VERSION_MINOR`
 fields give 1.1. Release 1.1 adds gradient scatter-add to release 1.0, with its
 proof, mutants, cover points, power figures and full-size timing. The gaps that
-remain (layouts, gate level of the whole netlist, CI time) are in the known
-issues.
+remain (the row cache's layout, the gate level of the whole netlist) are in the
+known issues.
 
 ```
               APB4                                   Q-Channel
@@ -146,6 +146,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
+| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) for a clean-clone `.ci/run` with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine would take about four times as long, within the 120-minute limit of CI, not measured | `.ci/run` (`make ci`) |
 | Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states in 17 s, `pipeline` 1,517,182 in 63 s, `update_protocol` 1,719,329 in 23 s, `update_pipeline` 206,548 in 18 s, all four in 189 s with their builds within a `make ci` | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
@@ -250,20 +251,18 @@ vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
 netlists, and each left a reset from X with every control output known (19
 outputs of the job engine).
 
-A clean-clone `.ci/run` with an empty home folder took 2,109 s (35 minutes)
-on the 8-core machine, with the layout of `mk_job_engine` (four cores, up to
-13.6 GB) running beside it for its first 21 minutes. Lint ended at 173 s, the
-models at 204 s and elaboration at 301 s. The top-level harness build ended at
-506 s, and the runners started after it. The 70 mutant rows ended at 2,103 s
-(70 passed: 63 killed, 7 equivalent), the longest being M50 (780 s, the whole
-harness built in its copy), M33 (561 s, stopped by the testbench watchdog) and
-M22 (535 s). The 313 tests, proof tasks and checks ended at 2,105 s, and the
-coverage check passed (figures above). That run was of the tree before the
-error-response helpers of the tests were gathered in `dv/tb/test_steps.h`,
-after which the 206 top-level tests that use them passed again without
-coverage. `dv/times.txt` was refreshed from it, and
-`dv/run_tests.py --coverage --plan --mutants` now expects 13,332 s of job time
-and an end at 1,667 s on 8 slots.
+A clean-clone `.ci/run` with an empty home folder took 1,521 s (25 minutes) on
+the 8-core machine with nothing else running. Lint ended at 71 s, the models
+at 98 s and elaboration at 147 s. The top-level harness build ended at 270 s,
+and the runners started after it. The 70 mutant rows ended at 1,517 s (70
+passed: 63 killed, 7 equivalent), the longest being M50 (529 s, the whole
+harness built in its copy), M33 (470 s, stopped by the testbench watchdog) and
+M22 (301 s). The 313 tests, proof tasks and checks ended at 1,519 s, and the
+coverage check passed (figures above). An earlier clean-clone run of the same
+schedule took 2,109 s with the layout of `mk_job_engine` running beside it for
+its first 21 minutes. `dv/times.txt` was refreshed from the quiet run, and
+`dv/run_tests.py --coverage --plan --mutants` expects from it 10,877 s of job
+time and an end at 1,361 s on 8 slots.
 
 ## Known issues
 
@@ -285,7 +284,6 @@ reasons in `dv/known_failures.txt` and do not fail `make ci`.
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
 | Checks of the scatter-add rulings | The environment checks `COUNT_STALLS` of scatter-add jobs only against an upper bound (cycles in which a port could wait), and a lower bound only in `open_scatter_stalls`. The check that no read error answered after an abort is logged counts the two bursts of a row split at 4 KB as two reads, so such a row could log twice unnoticed, and it is skipped when the harness knows no abort time (no software abort and the aborting entry not read by the abort watch). No random test gets an error response after an abort, so the rule is exercised by `open_scatter_abort_read_log` alone. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
-| CI time | A clean-clone `.ci/run` took 2,109 s (35 minutes) on 8 cores with a unit layout running beside it for its first 21 minutes, over the customer's 30-minute aim, as were the earlier runs of 3,084 s and 2,468 s under heavier load. `make ci` now builds the top-level harness first (506 s in that run), the two runners bid for each free slot by expected chain, mutant copies build their unit testbenches with coverage and copy the test runner's objects, and the reorder-buffer design is prepared once for its 28 proof tasks, which together cut the expected job time from 21,174 s to 13,332 s. The run was not repeated on a quiet machine. M50's copy still builds the whole top-level harness without coverage (780 s of job time), because the harness's compile commands hold the copy's absolute paths, although M50 changes only three of its 268 generated files. Sharing those objects is the next step. A 2-core machine would take about four times as long, within the 120-minute limit of CI but not measured. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
