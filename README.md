@@ -146,7 +146,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
-| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) for a clean-clone `.ci/run` with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine would take about four times as long, within the 120-minute limit of CI, not measured | `.ci/run` (`make ci`) |
+| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) and 1,604 s in two clean-clone `.ci/run`s with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine would take about four times as long, within the 120-minute limit of CI, not measured | `.ci/run` (`make ci`) |
 | Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states in 17 s, `pipeline` 1,517,182 in 63 s, `update_protocol` 1,719,329 in 23 s, `update_pipeline` 206,548 in 18 s, all four in 189 s with their builds within a `make ci` | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
@@ -258,7 +258,8 @@ and the runners started after it. The 70 mutant rows ended at 1,517 s (70
 passed: 63 killed, 7 equivalent), the longest being M50 (529 s, the whole
 harness built in its copy), M33 (470 s, stopped by the testbench watchdog) and
 M22 (301 s). The 313 tests, proof tasks and checks ended at 1,519 s, and the
-coverage check passed (figures above). An earlier clean-clone run of the same
+coverage check passed (figures above). A second quiet run, of the tree with
+the refreshed expected times, took 1,604 s. An earlier clean-clone run of the same
 schedule took 2,109 s with the layout of `mk_job_engine` running beside it for
 its first 21 minutes. `dv/times.txt` was refreshed from the quiet run, and
 `dv/run_tests.py --coverage --plan --mutants` expects from it 10,877 s of job
