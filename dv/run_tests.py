@@ -652,13 +652,8 @@ def mutant_rows(build_dir):
                              "--build", str(build_dir)], capture_output=True, text=True)
     if result.returncode != 0:
         raise RuntimeError(f"the mutant runner listed no rows: {result.stdout}{result.stderr}")
-    rows = {}
-    for line in result.stdout.splitlines():
-        words = line.split()
-        if words[:1] != ["queue"]:
-            continue
-        rows[words[1]] = Row(words[1], float(words[3]), words[2])
-    return list(rows.values())
+    return [Row(words[1], float(words[3]), words[2])
+            for words in map(str.split, result.stdout.splitlines()) if words[:1] == ["queue"]]
 
 
 def plan(jobs, harness, rows, width):

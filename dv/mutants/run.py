@@ -15,8 +15,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import (BIDS, TIMES, Row, Slots, building, chains, read_times,  # noqa: E402
-                       runtime_build)
+from run_tests import BIDS, TIMES, Slots, building, read_times, runtime_build  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -399,11 +398,10 @@ def main():
     runtime = runtime_build(build / "mutants" / "runtime", coverage=True)
     seconds = {}
 
-    # A row's chain is what it bids for a slot against the test runner under make ci. The
-    # copies' own runners take no part in the bids.
-    plan = {row["id"]: Row(row["id"], expected.get(row["id"], 60.0)) for row in queue}
-    chain = chains(list(plan.values()), args.jobs, lambda job: job.seconds)
-    chain = {name: chain[job] for name, job in plan.items()}
+    # No row waits for another, so a row's chain, which it bids for a slot against the test
+    # runner under make ci, is its own expected time. The copies' own runners take no part in
+    # the bids.
+    chain = {row["id"]: expected.get(row["id"], 60.0) for row in queue}
     env = {name: value for name, value in slots.env.items() if name != BIDS}
 
     def run_row(row, token):
