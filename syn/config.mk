@@ -70,6 +70,12 @@ export CORE_UTILIZATION ?= $(if $(MK_CORE_AREA_$(UNIT)),,40)
 # 45,000 um2 for roughly 6,000 um2 of standard cells.
 MK_DIE_AREA_mk_row_cache := 0 0 284 284
 MK_CORE_AREA_mk_row_cache := 2 2 282 282
+# The cache's ports meet flops of the top level that hang on the same clock tree. The cache's
+# own tree reached its flops about 0.9 ns after the clock port and its data macros 0.72 to
+# 1.20 ns after it, and against an ideal port clock the port delays asked for 0.76 ns of hold
+# buffering at the inputs, more than clock-tree synthesis may insert (syn/constraint.sdc).
+MK_PORT_LATENCY_mk_row_cache := 900
+export MK_PORT_LATENCY = $(MK_PORT_LATENCY_$(UNIT))
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
