@@ -7,7 +7,7 @@ that splits an index array into bags, gathers the table row named by every index
 over two 512-bit AXI4 read managers, reduces each bag into FP32 and writes one
 pooled vector per bag. A completion record is written to a second ring once
 every output write of the job has its response. A scatter-add job runs the
-same arrays backwards: it adds a scaled gradient vector per bag into every
+same arrays backwards. It adds a scaled gradient vector per bag into every
 table row that the bag names and writes the rows back in place over write
 channels of the two row managers.
 
@@ -21,7 +21,8 @@ Clock and reset
 The block has one clock, ``clk``, with a target of 400 MHz, and one synchronous
 active-low reset, ``rst_n``. Every input except ``qreqn`` is sampled on the
 rising edge of ``clk``. ``qreqn`` is asynchronous and passes a two-flop
-synchronizer.
+synchronizer. ``rst_n`` must be held low for at least four rising edges of
+``clk`` with ``clk`` running.
 
 While ``rst_n`` is low the block drives ``pready`` low, drives every AXI
 ``valid`` output and every ``ready`` output (``rready``, ``bready``) low, and
@@ -207,8 +208,9 @@ Q-Channel
 
 The Q-Channel lets a power controller quiesce the block. The block accepts a
 request only when no job is in a job slot, no AXI transaction is outstanding on
-any manager, no posted descriptor is waiting to be fetched and ``psel`` is low.
-Otherwise it denies.
+any manager, no posted descriptor is waiting to be fetched, no cache way change
+is in progress and ``psel`` is low. Otherwise it denies. The descriptors posted
+to a halted queue count as waiting until ``RING_ENABLE`` is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +230,7 @@ Otherwise it denies.
      - 1
      - 0
      - Evaluates the quiescence condition. Accepts (Stopped) or denies (Denied)
-       within a few cycles.
+       three cycles after ``qreqn`` falls.
    * - Stopped
      - 0
      - 0
@@ -243,8 +245,8 @@ Otherwise it denies.
        Running again.
 
 ``qactive`` is high while the block has work or wants the clock: a job in a
-slot, an outstanding AXI transaction, a posted descriptor not yet fetched, or
-``psel`` high. The ``psel`` term is combinational, so the request for the clock
+slot, an outstanding AXI transaction, a posted descriptor not yet fetched, a
+cache way change in progress, or ``psel`` high. The ``psel`` term is combinational, so the request for the clock
 appears even when ``clk`` is stopped after the block has accepted. An APB
 access while Stopped completes only after the power controller has raised
 ``qreqn`` again.
@@ -478,7 +480,8 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x00D4
      - ``POWER_STATUS``
      - RO
-     - Bit 0 ``STOPPED``, bit 1 ``DENIED``, bits [13:8] unit clock enables.
+     - Bit 0 ``STOPPED`` (never read as 1, as in ``STATUS``), bit 1
+       ``DENIED``, bits [13:8] unit clock enables.
    * - 0x8000
      - ``TABLE[0..1023]``
      - RW
@@ -794,7 +797,9 @@ written.
 A halted queue fetches no descriptor and writes no completion record. Jobs in
 the slots run to their end and are dropped without records. Records already
 acknowledged stay counted in ``CQ_TAIL``. Software recovers by waiting for
-``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again.
+``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again. Until
+``RING_ENABLE`` is cleared, descriptors posted but not fetched keep the job
+engine's clock running and a Q-Channel request is denied.
 
 When several causes end one job in the same cycle, the status is the first
 of INDEX_ERROR, READ_ERROR, OFFSET_ERROR, ARRAY_ERROR and ABORTED. Otherwise
@@ -1164,9 +1169,8 @@ Power
 With ``CLOCK_GATING`` set (its reset value), the clock of a unit with no work
 is stopped 16 cycles after its last busy cycle and restarted in the cycle that
 work arrives. Lane groups and memories are enabled only when used. Gating
-never changes a result, a register value or a cycle of the port protocols, so
-every test gives the same outputs with ``CLOCK_GATING`` 0 and 1. Writing 0 to
-``CLOCK_GATING`` keeps every unit clock running, for debug.
+never changes a result, a register value or a cycle of the port protocols.
+Writing 0 to ``CLOCK_GATING`` keeps every unit clock running, for debug.
 
 ``POWER_STATUS`` bits [13:8] show the unit clock enables of the last cycle,
 one bit per unit:
