@@ -9,7 +9,7 @@ issue order in its reorder buffer, dequantizes them and accumulates them into
 its accumulator SRAM. The output writer drains closed bags from both ports,
 divides, rounds, packs and writes them, and the job engine writes the job's
 completion record once every output write of the job has its response. A
-scatter-add job runs the same arrays backwards: each port reads the rows that
+scatter-add job runs the same arrays backwards. Each port reads the rows that
 its indices name, adds the scaled gradient of each bag into them in index
 order and writes them back in place over the write channels of its row
 manager.
@@ -338,11 +338,12 @@ arbitration, tag read, compare, data read and output. Results return to the
 port exactly four cycles after the lookup is accepted, in lookup order, so a
 port raises a lookup only while it has room for four results in flight, and a
 hit's data read never waits. The arbitration stage takes at most one lookup a
-cycle from each port. When both want the same tag bank (line address bits
-[7:6]), the winner alternates on every conflict. A lookup is also held while a
-lookup of the same set is in the tag read stage (the set-conflict stall), and
-while a fill that a hit blocked in the previous cycle waits for its data bank,
-so that a stream of hits from one port cannot starve a fill.
+cycle from each port. When both want the same tag bank (address bits [7:6],
+the low two bits of the line address), the winner alternates on every
+conflict. A lookup is also held while a lookup of the same set is in the tag
+read stage (the set-conflict stall), and while a fill that a hit blocked in the
+previous cycle waits for its data bank, so that a stream of hits from one port
+cannot starve a fill.
 
 The compare stage checks the eight tags of the set against the line. A valid
 match is a hit and updates the tree pseudo-LRU bits. A miss with no matching
@@ -367,6 +368,20 @@ clears the ways' valid bits and then removes them from the enabled set. Ways
 turned on take reservations from the second cycle after the mask write. Each
 way's four data banks sit behind one clock gate that is open only while the
 way is enabled or still draining.
+
+Each way of the cache data is split into four banks selected by address bits
+[7:6], like the tags, so the tag-bank arbitration between the ports also keeps
+two hits on one way in one cycle apart.
+
+The Murphi models fixed three cache rules. Invalidate-all clears every valid
+bit and marks every pending way as cancelled, and a fill into a cancelled way
+leaves its line invalid, so no epoch travels with a fill. A lookup enters the
+tag read only when no lookup of the same set is in the tag read stage. A way
+change stops reservations into the way at once, lets hits continue, and clears
+and powers down the way once it has no pending line and the bank pipeline is
+empty. The window rule that the models fixed is that the compare also checks
+the row in the select stage, and that a match is dropped in every stage when
+its leader is released, so it never names a freed entry.
 
 Output writer
 -------------
@@ -666,7 +681,8 @@ Q-Channel
 
 The power controller runs the Q-Channel handshake and accepts a quiescence
 request only with no job in a slot, nothing outstanding on any manager, no
-posted descriptor and ``psel`` low. ``qactive`` is driven from ``psel`` without
+posted descriptor, no unit busy and ``psel`` low. A unit can be busy without a
+job, for example the cache during a way change. ``qactive`` is driven from ``psel`` without
 a register, so an APB access raises it while the clock is stopped. While the
 block is stopped the unit enables are held high, because the clock itself is
 stopped by the power controller outside the block.
@@ -835,16 +851,3 @@ valid, pending and pseudo-LRU bits, error log) are flops.
 RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
 model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
 with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
-The Murphi models fixed three cache rules.
-Invalidate-all clears every valid bit and marks every pending way as
-cancelled, and a fill into a cancelled way leaves its line invalid, so no
-epoch travels with a fill. A lookup enters the tag read only when no lookup of
-the same set is in the tag read stage. A way change stops reservations into the
-way at once, lets hits continue, and clears and powers down the way once it
-has no pending line and the bank pipeline is empty. In the window, the compare
-also checks the row in the select stage, and a match is dropped in every stage
-when its leader is released, so it never names a freed entry.
-
-Each way of the cache data is split into four banks selected by line address
-bits [7:6], like the tags, so the tag-bank arbitration between the ports also
-keeps two hits on one way in one cycle apart.
