@@ -1,7 +1,7 @@
 Mutation testing
 ================
 
-A mutant is a deliberate test bug: one RTL line with one operator changed. It
+A mutant is a deliberate test bug, one RTL line with one operator changed. It
 is applied to a copy of ``rtl/`` and ``dv/`` under the build folder, never to
 the product and never through a switch in the RTL, and the unit test of the
 line's unit is run against the copy. A mutant that the test notices is killed.
@@ -249,10 +249,10 @@ The table
 
 The first line of the file marks the rows as deliberate test bugs. The table
 is committed before a row is run. A row leaves it only if its mutant does not
-build or the logic of its line is removed from the design, and only in a
-reviewed edit. A line that is rewritten but still does the same job is not
-gone: the row follows it, and the fault is put on the term of the new line
-that does what the old one did. At most two rows are waived.
+build or the logic of its line is removed from the design. A line that is
+rewritten but still does the same job is not gone. The row follows it, and the
+fault is put on the term of the new line that does what the old one did. At
+most two rows are waived.
 
 Running
 -------
@@ -320,7 +320,7 @@ cleared while no job is loaded) for a reset. The partitions are proved with
 specification starts, and a register that no reset reaches a value of is never
 cut into a free input. A cone that holds a clock gate cannot be proved this
 way, because eqy's x propagation takes no clock that may be unknown. eqy's
-default match points with its ``sat`` strategy are not sound here: a planted
+default match points with its ``sat`` strategy are not sound here. A planted
 change on a reachable branch of the Q-Channel state machine (``qacceptn`` kept
 high on an accept) was reported equivalent, and the run above rejects it.
 
@@ -346,65 +346,24 @@ passed, N failed``. It exits with 1 on any failure.
 Results
 -------
 
-The statuses of M01 to M30 come from a first run of the table, and those of
-M31 to M40 from a run of the new rows alone (``run.py --jobs 3 --ids`` with the
-ten rows), which took 7 minutes of wall-clock time. Every row of the second
-draw was killed by the first variant and seed of its test, so no testbench
-needed a new check.
+The statuses of M01 to M30 come from a first run of the table. Each later
+draw was first run alone with ``run.py --ids`` on a shared machine. Every row
+of the second draw and ten rows of the fourth were killed by the first variant
+and seed of their tests, and no testbench needed a new check for them. In the
+third draw M56 survived the ``job_engine`` test until the testbench was given a
+check of the job error pulse that the register block turns into the
+``JOB_ERROR`` interrupt. The ``power_ctrl`` and ``fifo`` testbenches kill M44,
+M45, M47 and M48. The seven equivalent rows are not run
+against their tests, and each is proved as described below.
 
-A run of ``make mutants`` on the first 30 rows took 10.5 minutes of wall-clock
-time and 38 CPU minutes on 8 cores that were shared with other work (load
-average about 20). The Verilator builds take most of it, and the ``reduce`` row
-and the eqy proof are the longest single jobs. A later run of all 40 rows with
-three jobs took 16 minutes, and M33 was its longest job (about 6 minutes),
-because only the testbench watchdog stops it. In that run M13 was reported
-gone, because its line had moved by one and its old text stands on three lines
-of ``mk_power_ctrl``. The nearest-line rule was added after it, and a rerun of
-the waived rows found both lines.
-
-The rows of the third draw were run alone on the same shared machine (load
-average about 20 to 25), with ``run.py --jobs 2 --ids``. Every unit row was
-killed by the first variant and seed of its test, except M56, which survived
-the ``job_engine`` test until the testbench was given a check of the job error
-pulse that the register block turns into the ``JOB_ERROR`` interrupt. The new
-``power_ctrl`` and ``fifo`` benches kill M44, M45, M47 and M48 in under a
-minute each, builds included. M46 sets ``qacceptn`` in the same unreachable
-``default`` branch as M13, and both are proved equivalent from reset, so M13
-no longer takes a waiver. M50 is killed by ``qchannel``. M49 survived it and
-was waived, until its line changed (see below) and the row left the table.
-Its fault is back as M73.
-
-The unit rows of the third draw took these times per row, builds included, on
-the shared machine: ``row_cache`` 14 to 18 minutes, ``reduce`` 16 minutes,
-``index_streamer`` 8.5 to 10 minutes, ``job_engine`` 4 to 9 minutes, ``regs`` 4
-minutes, and the ``power_ctrl`` and ``fifo`` rows under a minute. Together they
-add about 120 minutes of job time to ``make mutants``, about an hour of
-wall-clock time at two jobs on that machine, and less on a quiet one. M50
-builds the whole top-level harness in its own copy, which took 9 minutes, and
-31 minutes in an earlier run under heavier load. The from-reset proof of M22
-over ``mk_port`` took 7 and 17 minutes in two runs, and those of M13 and M46
-take 10 seconds each.
-
-The rows of the fourth draw were run alone with ``run.py --jobs 2 --ids`` on
-the shared machine (load average 15 to 22). Ten of them were killed by the
-first variant and seed of their test, which took these times per row, builds
-included: ``row_writer`` 2 minutes, ``row_addr`` 3 minutes, ``index_streamer``
-6 to 9 minutes and ``reduce`` 5 to 7.5 minutes. The first run of M67 reported
-no build, because ``softfloatpy``, which the generator of the ``reduce``
-vectors imports, was not yet installed on the machine when that build started.
-It was run again once the package was there, and its test killed it. M64 and
-M72 survived every variant and seed of their tests and are described below.
-No testbench needed a new check. Once the proofs took their starting state from
-a simulated reset cycle, the equivalent rows were run again with M64 and M72
-(``run.py --jobs 2 --ids``). M22 was proved in 4.5 minutes and M13 and M46 in
-2 seconds each.
-
-The whole table of 70 rows ran in a clean-clone ``make ci`` on 8 cores, beside
-a unit layout for its first part, and printed ``70 rows: 63 killed, 7
-equivalent, 0 waived``. The mutant step took 1,597 s from the end of the
-harness build. M50 took 780 s, M33 561 s (its ``row_cache`` runs with coverage
-stopped by the watchdog) and M22 535 s, and most unit rows took 5 to 15 s once
-their objects were copied.
+``make ci`` runs the whole table beside the tests. In the quiet clean-clone
+``.ci/run`` on 8 cores the 70 rows ended 1,517 s into the run, with 63 killed,
+7 equivalent and none waived. The longest rows were M50 (529 s, which builds
+the whole top-level harness in its copy), M33 (470 s, whose ``row_cache`` runs
+only the testbench watchdog stops) and M22 (301 s, the eqy proof over
+``mk_port``). Most unit rows took 2 to 60 s with their objects copied from the
+test runner's build. The times of that run are the expected times in
+``dv/times.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -748,11 +707,6 @@ since moved into ``mk_fp_normalize``, the normalize and round stage that
 ``mk_fp_dequant`` and ``mk_fp_fma`` share, so the row names the same line
 there. The mutant now reaches both units, and ``fp_misc`` still kills it.
 
-The range arbitration of the gather bag former and of the scatter-add path
-moved into ``mk_index_streamer_range``. No row was drawn on the moved lines, so
-no row followed them into the new file, and M51 follows its line to its new
-number in ``mk_index_streamer_former``.
-
 M49 woke the output writer only when both ports offered a closed bag in the
 same cycle. The writer's busy flag, which the power controller ORs with the wake
 term, already held both drain valids, so the enable could not change and no
@@ -801,10 +755,6 @@ task fails in its first step when the writer's ``busy`` leaves out
 seconds of wall-clock time at a load average of about 16. The miter took 117
 seconds, most of them in reading the two designs, and the task 8 seconds. The
 miter's yosys takes about 2 GB.
-
-M60 queued an empty bag in the reduction datapath on any accumulator claim. Empty
-bags no longer reach the ports, so the empty-bag queue and its line were
-removed, and the row left the table with it.
 
 M13 and M46 set ``qdeny`` and ``qacceptn`` in the ``default`` branch of the
 Q-Channel state machine. The state register holds three states in two bits, is
