@@ -1,13 +1,14 @@
 Verification
 ============
 
-The top level is verified by a C++ testbench around the Verilated ``mk_emb``.
+The top level is tested by a C++ testbench around the Verilated ``mk_emb``.
 It holds a transaction-level reference model written from the interface
 specification, an AXI memory model behind the three managers, an APB4 driver, a
 Q-Channel driver and monitors on every port. Expected values always come from
-the model. The harness is built by ``make tb`` and every line of
-``dv/tb/tests.txt`` is one run of it, started by ``make test`` with random
-initial state (``+verilator+rand+reset+2``) and assertions on.
+the model. The harness is built by ``make tb``, and every line of
+``dv/tb/tests.txt`` and of the other ``dv/tb/tests_*.txt`` lists is one run of
+it, started by ``make test`` with random initial state
+(``+verilator+rand+reset+2``) and assertions on.
 
 Environment
 -----------
@@ -22,8 +23,7 @@ Environment
      - Predicts, for each posted descriptor, the completion record, every
        output vector, the error log entries and the row traffic. It covers
        every row format, pooling mode, output format, index width, error rule
-       and descriptor check of the specification, whether or not the RTL has
-       them yet.
+       and descriptor check of the specification.
    * - FP32 arithmetic (``dv/model/fp.cpp``)
      - Fused multiply-add, dequantization, FP16 and BF16 widening and
        narrowing, IEEE 754-2019 maximum and division, written with integer
@@ -246,7 +246,7 @@ latency profile).
    * - Test
      - Covers
      - Review case
-   * - ``fp32_sum_one_bag``
+   * - ``fp32_sum_one_bag`` and its ``zero`` run
      - One FP32 bag of five rows with a repeated index.
      -
    * - ``fp32_sum_many_bags``, ``fp32_wsum_many_bags``
@@ -272,10 +272,10 @@ latency profile).
      - Twelve jobs of mixed formats through rings of four entries that wrap
        three times, with the doorbell rung in pieces.
      -
-   * - ``formats``
+   * - ``formats`` and its ``long`` run
      - Every row format, pooling mode and output format (60 jobs).
      -
-   * - ``specials``
+   * - ``specials`` and its ``zero`` run
      - NaN, infinities, subnormals and signed zeros in elements, weights,
        scales and biases, in every mode including max.
      -
@@ -323,6 +323,12 @@ latency profile).
        latency. The record must come after the last read of the job has
        returned.
      - DR4, DR2
+   * - ``abort_small_bags`` and its ``short`` run
+     - 24 rounds of a job of 600 bags of zero to three FP32 rows, each aborted
+       at more row reads in flight on both ports, with a job behind it that
+       must complete OK. Some port must discard two bags of the aborted job in
+       one cycle.
+     -
    * - ``abort_unfetched``, ``abort_held_four``
      - Aborts of posted jobs held behind four long jobs, four held and a
        rejected fifth, and the aborted jobs' arrays never read.
@@ -590,8 +596,8 @@ latency profile).
        words once the job's rows are at the pins.
      -
    * - ``completion_write_error`` and its ``long`` run
-     - An error response on a completion record write: the queue halts and no
-       record write starts after the error.
+     - An error response on a completion record write. The queue must halt,
+       and no record write may start after the error.
      -
    * - ``reset_completion_write`` and its ``long`` run
      - Eight resets of the block, each while a completion record write is in
@@ -1028,7 +1034,7 @@ otherwise it runs with the ``short`` profile and clock gating on.
    * - ``scatter_clock_gating_idle``
      - No port clock edge while idle after a scatter-add job (see Power).
      -
-   * - ``scatter_random`` (``_long``, ``_shared``, ``_21``)
+   * - ``scatter_random`` (``_long``, ``_shared``, ``_21``, ``_shared_40``)
      - Random scatter-add and gather jobs on five shared tables with random
        formats, dimensions up to 1,024, pitches, bases, rules and
        out-of-range indices.
@@ -1134,16 +1140,16 @@ scatter-add points added to ``mk_rob_cov`` and ``mk_emb_cov``. The counts of
 the two ports add up, and the coverage check of ``make test`` fails when any
 point is missed. The range unit is shared by the bag former and the
 scatter-add path, so its points are counted for each of them and named by the
-instance that holds the unit (``former`` or ``scatter``). The new
-units have no case statement on a state register. The action stage of the
-update table and the address side of the row writer keep their state in valid
-flags (``action_valid``, ``gradient_sent``, ``header_valid``,
+instance that holds the unit (``former`` or ``scatter``). The update table
+and the row writer have no case statement on a state register. The action
+stage of the update table and the address side of the row writer keep their
+state in valid flags (``action_valid``, ``gradient_sent``, ``header_valid``,
 ``second_pending``), and Verilator places no line or branch point on their
 continuous assignments, so each of their decisions is a cover point.
 
-The table gives the tests that hit each point in the run measured below. A
-count in parentheses is how many of the 43 tests then in
-``dv/tb/tests_scatter.txt`` (it now holds 51) hit it.
+The table gives the tests that hit each point in the run of the scatter-add
+tests described below. A count in parentheses is how many of the 43 tests of
+that run hit it.
 
 .. list-table::
    :header-rows: 1
@@ -1309,7 +1315,7 @@ count in parentheses is how many of the 43 tests then in
      - Two rows of one port have writes outstanding to the same beat.
      - ``scatter_small_rows``, ``scatter_odd_rows`` (12)
 
-The earlier scatter-add points of ``mk_emb_cov``, ``mk_job_engine_cov``,
+The other scatter-add points of ``mk_emb_cov``, ``mk_job_engine_cov``,
 ``mk_reduce_cov`` and ``mk_unpack_cov`` (a scatter-add start, row writes on
 both ports, a row write error, a reset with row writes in flight, a job
 waiting behind a scatter-add job, a scatter-add job waiting for slots, an
@@ -1352,9 +1358,8 @@ each unit testbench and every variant, with coverage on:
 The runs were made in separate invocations of ``dv/run_tests.py`` into the
 same folder (unit testbenches, then the top-level tests), and the check was
 given their joined run lists with ``--runs``. The whole files are counted,
-gather logic included, so the scatter-add parts of ``mk_reduce``,
-``mk_row_addr``, ``mk_unpack`` and ``mk_rob`` are at least as well covered as
-their files.
+gather logic included. The files of ``mk_reduce``, ``mk_row_addr``,
+``mk_unpack`` and ``mk_rob`` are at 100%, so their scatter-add parts are too.
 
 .. list-table::
    :header-rows: 1
@@ -1397,62 +1402,23 @@ their files.
      - 1,569 of 1,573 (99.7%)
      - 731 of 734 (99.6%)
 
-62 of the 63 cover points selected were hit in that run. The exclusion of
-the drain state machine's default arm in ``mk_reduce_bags.sv`` applies, and no
-new exclusion was needed. The two mid-bag range points were then part of
-``mk_index_streamer_scatter_cov``. They are now
-``mk_index_streamer_range_cov.scatter.c_range_zero_mid_bag`` and
-``c_range_abort_mid_bag``, which ``'mk_index_streamer_range_cov.scatter.*'``
-selects.
+The table comes from a run made before ``scatter_write_slverr`` was written,
+and 62 of the 63 points selected were hit. The miss, ``c_write_slverr``, is
+hit by ``scatter_write_slverr`` and ``scatter_random_errors``. The two
+mid-bag range points were then part of ``mk_index_streamer_scatter_cov``, and
+``'mk_index_streamer_range_cov.scatter.*'`` now selects them. The exclusion of
+the drain state machine's default arm in ``mk_reduce_bags.sv`` applies, and
+the scatter-add RTL needs no exclusion of its own.
 
-The point missed in that run, ``c_write_slverr``, is reached by
-``scatter_write_slverr``, which was added after it. The figures above do not
-include that test. It was run with ``scatter_row_error_zero``,
-``scatter_row_error_abort`` and ``scatter_random_errors`` into one folder and
-checked with ``--files 'rtl/port/mk_row_writer*' --covers
-'mk_row_writer_cov.*'``. ``c_write_slverr`` was hit 3 times by
-``scatter_write_slverr`` and 2 times by ``scatter_random_errors``, and never
-by ``scatter_row_error_abort``, whose abort drops the row with SLVERR on its
-write before it closes.
-
-One branch was missed in that run, where an out-of-range index waits because
-an array or offset error log entry is pending in the same cycle. It now lies in
-the range unit that the former and the scatter-add path share.
-``range_behind_error`` reaches it, with the pending entry from the job posted
-behind the one whose index is out of range. No case with the job's own entry
-reaches it, and a scatter-add job never has a running job behind it.
-
-A full ``make test`` (the clean-clone ``.ci/run`` of the design with the
-reorder buffer's write stage) missed one cover point, ``c_row_queue_full``,
-which only ``scatter_random_21`` had reached before the write stage moved its
-timing. ``scatter_random_shared_40`` was added for it, and its data with the
-264 data files of that run reached 206 of 206 cover points, 3,523 of 3,527
-source lines and 1,464 of 1,466 branches of the whole design. The index
-streamer (``range_behind_error`` included), the update table and the row
-writer were at 100% of lines and branches.
-
-The range points of both holders were checked in a run of the index streamer
-testbench (both variants and seeds), ``range_zero``, ``range_abort``,
-``range_abort_empty_first`` and the scatter-add tests that reach the points of
-the table above (``scatter_range``, ``scatter_random_21``,
-``scatter_random_shared``, ``scatter_repeat_pending``, ``scatter_same_row``,
-``scatter_close_recur``, ``scatter_small_rows``, ``scatter_odd_rows``,
-``scatter_row_error_zero``, ``scatter_row_error_abort``,
-``scatter_gradient_error``, ``scatter_write_slverr``,
-``scatter_abort_inflight``, ``scatter_rows_4k``, ``scatter_formats`` and
-``scatter_alternating``), checked with ``--files
-'rtl/ctrl/mk_index_streamer*'`` and ``--covers`` naming both streamer cover
-modules and the 16 points of the table that show a join, an open, a wait on a
-closing row, a close on demand or at the end of stream, each error kind, an
-abort with row writes in flight, a row across 4 KB and row writes sharing a
-beat across ports. All 26 points selected were hit. The former's zero-rule
-point was hit by ``range_zero`` and by the gather jobs of
-``scatter_random_21`` and ``scatter_random_shared``, and its abort-rule point
-by ``range_abort`` and ``range_abort_empty_first``. The index streamer files
-reached 594 of 598 source lines and 285 of 288 branches. The misses are the
-wait of an out-of-range index for the error log in ``mk_index_streamer_range.sv``
-(four source lines and three branches), which this subset of tests does not
-reach.
+The full ``make test`` of the clean-clone ``.ci/run`` reaches 206 of 206 cover
+points, both range unit holders included, 3,523 of 3,527 source lines and
+1,464 of 1,466 branches of the whole design. The index streamer, the update
+table and the row writer are at 100% of lines and branches. Only
+``scatter_random_shared_40`` reaches ``c_row_queue_full``, and only
+``range_behind_error`` reaches the range unit's wait for a pending array or
+offset log entry, with the entry from the job posted behind. No case with the
+job's own entry reaches that wait, and a scatter-add job never has a running
+job behind it.
 
 Formal proof
 ------------
@@ -1663,7 +1629,7 @@ The properties that the customer asks for map to these checker assertions:
 Each of them is also a concurrent assertion that runs in Verilator in the
 reorder-buffer testbench and in every top-level test. The cover task reaches a
 full reorder buffer, a second burst of a split row, both IDs full, a consumed
-follower, a leader freed after its follower, a hit that ends a run of misses,
+row, a consumed follower, a leader freed after its follower, a hit that ends a run of misses,
 a reservation, an accepted fill and a row whose every beat hit, so the
 environment is not vacuous. The cover task checks every point at step 15
 alone, with yices, which each point reaches with the environment idling where
@@ -1812,11 +1778,10 @@ and gradient-buffer assertions of the checker run in Verilator only.
 Every task assumes all invariants of the cycle before and proves its own
 group, so the groups together close by induction on time. A task that fails,
 stays undecided or reaches its limit fails its entry ``formal_update_<task>``.
-The times are the wall times of the entries in one ``make formal`` run with
-``JOBS=2`` on the shared 8-core machine at a load average of 13 to 20, 76
-seconds for the first eleven tasks. The twelve tasks took 49 seconds together
-in a later run at a similar load. Most of each task's time goes to reading the
-design.
+The times are the wall times of the entries in ``make formal`` runs with
+``JOBS=2`` on the shared 8-core machine at a load average of 13 to 20. In the
+quiet clean-clone ``make ci`` the twelve tasks took 56 seconds together
+(``dv/times.txt``). Most of each task's time goes to reading the design.
 
 .. list-table::
    :header-rows: 1
@@ -1881,12 +1846,12 @@ design.
        step 11, and a reopen after the last write response at step 13.
      - 10.1
 
-smtbmc with bitwuzla proves every group in about the same time as with yices.
-abc pdr, which needs none of the helper invariants, proved nine groups in 34 to
-371 seconds on the loaded machine and did not finish ``rows`` in 600 seconds,
-so yices is used. Each
-of seven one-line faults planted in a copy of ``mk_update_table.sv`` fails at
-least one task: an open that ignores a closing row, a busy destination taken as
+In trials outside ``make formal``, smtbmc with bitwuzla proved every group in
+about the same time as with yices, and abc pdr, which needs none of the helper
+invariants, proved nine groups in 34 to 371 seconds on the loaded machine and
+did not finish ``rows`` in 600 seconds, so yices is used. Each of seven
+one-line faults planted in a copy of ``mk_update_table.sv`` fails at least one
+task: an open that ignores a closing row, a busy destination taken as
 idle, no join of the row the stage ahead just opened, a step write that lowers
 the wrong count, a close or an open naming words one off, and a write response
 that frees every closing entry.
@@ -1918,9 +1883,9 @@ and runs ``dv/coverage/check.py``, which reports the line and branch coverage
 per unit and fails when a data file is missing or cannot be parsed, when the
 design's lines or branches (bound checkers, probes and testbenches excluded)
 are below 90%, when a line or branch inside a case statement of a control
-state machine (job engine and its descriptor check, index streamer, output
-writer, control manager, register block, power controller and the cache's way
-change) is missed, when a cover point is missed, or when an exclusion matches
+state machine (register block, job engine and its descriptor check, the index
+streamer's array fetch, power controller and the cache's way change) is
+missed, when a cover point is missed, or when an exclusion matches
 nothing. ``make coverage`` runs the same and also writes annotated sources.
 For a run of part of the tests, ``--files`` and ``--covers`` limit the
 figures and every check to the design files and cover points that match their
@@ -2134,9 +2099,7 @@ testbenches in ``BUILD/objects``. The mutant runner gives each copy the folder
 of its own ``BUILD`` (``--objects``), which is the test runner's folder under
 ``make ci``. Each file is named by a SHA-256 digest of the compiler and
 Verilator versions, every generated header, its compile command and its source,
-and a build whose digests match copies it in and compiles only the rest. M27
-thus copied 32 of the 33 objects of the row address testbench from the test
-runner's build, and its build took 13 seconds at two jobs instead of 164. A file
+and a build whose digests match copies it in and compiles only the rest. A file
 is kept only when this build compiled it, together with precompiled headers that
 it compiled or copied, because make does not track compile commands and may
 leave an object of other flags in place. Objects are copied only together with
@@ -2153,15 +2116,14 @@ and copy from it. When that build failed, or no test runner marks the testbench
 (``dv/mutants/run.py --ids`` alone), the copy compiles what it does not find.
 The rows of one unit test start together, so a row killed only by the cycle
 watchdog (M33) holds back none of the others, and without a test runner's
-objects each copy compiles its own. The folder takes about 175 MB for the row address testbench
-with coverage.
+objects each copy compiles its own.
 
 The top-level harness of a copy is built whole and without coverage. Its compile
 commands hold the absolute paths of the copy's ``dv/tb`` and ``dv/model``, so no
 digest of a copy would match one of the test runner's build.
 
-Not covered yet
----------------
+Limits of the port checks
+-------------------------
 
 * Two hits on one way in one cycle (``cache_two_port_way``), a hit and a fill
   on one way and bank in one cycle (``hit_fill_one_bank``), the fill-starvation
