@@ -682,8 +682,9 @@ Q-Channel
 The power controller runs the Q-Channel handshake and accepts a quiescence
 request only with no job in a slot, nothing outstanding on any manager, no
 posted descriptor, no unit busy and ``psel`` low. A unit can be busy without a
-job, for example the cache during a way change. ``qactive`` is driven from ``psel`` without
-a register, so an APB access raises it while the clock is stopped. While the
+job, for example the cache during a way change. ``qactive`` is driven from
+``psel`` without a register, so an APB access raises it while the clock is
+stopped. While the
 block is stopped the unit enables are held high, because the clock itself is
 stopped by the power controller outside the block.
 
