@@ -108,7 +108,7 @@ model:
 	done; $(STEP_END)
 
 # the reorder-buffer and update-table proofs, one sby task per invariant group, their covers and a
-# bounded run of the undecided reorder-buffer groups. make test runs the same tasks as entries
+# bounded run of the reorder buffer's rows group. make test runs the same tasks as entries
 # named formal_<task> and formal_update_<task>, so that make ci runs each once.
 formal:
 	+@$(STEP_START); python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests formal || exit 1; \

@@ -268,8 +268,8 @@ that covers it.
      - Tests added.
      - ``clock_gating_off``, ``clock_gating_idle``
    * - CR9
-     - The test plan's "Not covered yet" list held cases that a test at the
-       ports can reach.
+     - The test plan's list of cases not covered held cases that a test at
+       the ports can reach.
      - Verification gap
      - A test for each case that the ports can reach. The cases that cannot
        be seen at the ports stay listed with their reason.

@@ -435,7 +435,7 @@ void test_abort_inflight(Env& env) {
 
 // small and empty bags of one job fill the address generator, the reorder buffer and the reduction
 // datapath of both ports when the job is aborted, so that the discards of its bags meet in one cycle;
-// each round aborts at a deeper point, and the largest count seen in one cycle must reach four
+// each round aborts at a deeper point, and the largest count seen in one cycle must reach two
 void test_abort_small_bags(Env& env) {
   env.h.set_knobs(knobs_for(env.h.options.get("latency", "perf")));
   start(env);
