@@ -5,7 +5,7 @@ SystemVerilog. It takes jobs from a descriptor ring, reads the offset, index
 and weight arrays, gathers table rows over two 512-bit AXI4 read managers,
 reduces each bag in exact FP32 arithmetic and writes the pooled vectors and a
 completion record over a 256-bit AXI4 manager. Scatter-add jobs run the same
-arrays backwards for training: each bag's gradient is scaled and added into
+arrays backwards for training. Each bag's gradient is scaled and added into
 every table row the bag names, and the rows are written back in place over
 write channels of the two row managers, atomic per row. `make test` compares
 every result bit for bit with the reference model, and results do not depend
@@ -95,7 +95,7 @@ test plan in `doc/verification.rst` and the mutation table in
 |---|---|
 | `rtl/` | package, interfaces, units, wrappers, `mk_emb.f` (design) and `mk_emb_chk.f` (bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the C++ top-level harness, its test lists and the reference model (`dv/tb`, `dv/model`), Python arithmetic checks (`dv/check`), coverage modules, exclusions and check (`dv/coverage`), mutants (`dv/mutants`) |
-| `formal/` | SymbiYosys proofs of the reorder buffer's tag bookkeeping and the update table's bookkeeping |
+| `formal/` | SymbiYosys proofs of the reorder buffer's tag bookkeeping and the update table's bookkeeping, the output writer's `busy_while_offered` task, and the miters that prove mutants M30, M64, M72 and M73 equivalent |
 | `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline |
 | `syn/` | OpenROAD flow configuration, constraints, flattening wrappers of units (`syn/wrap`), timing, layout report, gate-level and power scripts for ASAP7 |
 | `sw/` | register header |
@@ -111,10 +111,10 @@ the models, and the test and mutant runners start once it is built.
 `make test` runs every unit testbench and top-level test with coverage, the
 tasks of the reorder-buffer and update-table proofs (entries `formal_<task>`
 and `formal_update_<task>`), the Python
-arithmetic checks and, last, the coverage check. It needs Verilator 5, slang,
-Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy, `rumur`, Python 3 with
-softfloatpy, ml-dtypes and NumPy (`.ci/run` installs `rumur` and the Python
-packages), and a C++17 compiler. `make test TESTS=name` runs single tests or
+arithmetic checks and, last, the coverage check. `make ci` needs Verilator 5,
+slang, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla, eqy,
+`rumur`, Python 3 with softfloatpy, ml-dtypes and NumPy (`.ci/run` installs
+`rumur` and the Python packages), and a C++17 compiler. `make test TESTS=name` runs single tests or
 groups, `make formal` the proofs alone and `make coverage` the test run with
 annotated sources.
 
@@ -137,17 +137,17 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | target | figure | measured by |
 |---|---|---|
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 97.3% and 96.9% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
-| Scatter-add throughput: at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
+| Scatter-add throughput, the architecture's target for release 1.1 (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` stopped in clock-tree synthesis (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,523 of 3,527), 99.9% of branches (1,464 of 1,466), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
-| Reorder-buffer tag bookkeeping proved at 8 entries | every proof group proved unbounded (28 tasks with the write stage's groups), the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 | `make formal` |
-| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 49 s of task time for the twelve tasks | `make formal` |
+| Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
+| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci` | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
-| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) and 1,604 s in two clean-clone `.ci/run`s with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine would take about four times as long, within the 120-minute limit of CI, not measured | `.ci/run` (`make ci`) |
-| Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states in 17 s, `pipeline` 1,517,182 in 63 s, `update_protocol` 1,719,329 in 23 s, `update_pipeline` 206,548 in 18 s, all four in 189 s with their builds within a `make ci` | `make model` |
+| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) and 1,604 s in two clean-clone `.ci/run`s with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
+| Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, all four with their builds ended 98 s into the quiet clean-clone `make ci` | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
 port over the cycles from its first read request to its last beat.
@@ -268,18 +268,21 @@ time and an end at 1,361 s on 8 slots.
 ## Known issues
 
 Each item is a missed or unmeasured target, a check that is not run or does
-not pass, or a weakness found by review. Failing tests are listed with their
-reasons in `dv/known_failures.txt` and do not fail `make ci`.
+not pass, or a weakness found by review. A failing test would be listed with
+its reason in `dv/known_failures.txt`, which lists none, and would not fail
+`make ci`.
 
 | item | reason |
 |---|---|
 | Layout of the top level and of most units | The full design has 3.83 million cells, beyond the 24 GB of the machine, so units are laid out one at a time. `mk_row_cache` with two ways (51,861 cells and 168 macros) is a missed target after two attempts. Earlier runs at 40% and 25% utilization failed macro placement or stopped in global placement. The run with the core sized from its macros (280 um square, 28% utilization, `make pnr UNIT=mk_row_cache`) placed every macro and met setup at the slow corner after detailed placement with ideal clocks (+181.6 ps, on the fill path from the fill-queue head to a data macro's address), then stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`. The port delays are set against an ideal clock, while the clock tree adds about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros. A clock tree built on the placed design and timed with OpenSTA outside make left the fill path at +169.5 ps. The cache was not routed, and `make gate` did not run on it. Port delays against a virtual clock that carries the clock tree's delay, or registered cache ports, would be the next attempt. The other units that were not laid out keep the pre-placement figures of `make synth` and `make timing`, so the cache fill path's setup margin (+87.1 ps) is confirmed after placement only with a clock tree built outside the flow. |
-| Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The three laid-out units meet hold after repair. |
-| Gate-level checks of the full netlist | `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The checks ran on the three routed unit netlists. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
+| Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
+| Gate-level checks of the full netlist | No top-level test has run on a synthesized netlist, which the requirements ask of a release. `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The unit testbenches and the reset from X ran on the four routed unit netlists (`make gate`). The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time | The reorder-buffer design is read and prepared once per run (`build rob_tags`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time: 2,130 s for the 28 reorder-buffer tasks, longest 347 s (`formal_tracker_bursts`) and 321 s (`formal_entry_queue`), and 85 s for the twelve update-table tasks. Under a load of 15 to 25, before the write stage, `formal_slots`, `formal_pending_lookup` and `formal_checks` reached their 840-second limit in one run and passed in 135 to 187 s in another. About 6 minutes are expected on 8 cores, not measured alone. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
+| Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
+| A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
