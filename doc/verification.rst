@@ -1431,8 +1431,9 @@ every input of the reorder buffer freely except for the assumptions below.
 Rows may be followers, cache lookups may hit or miss and reserve or not, fills
 are taken or held at will, and aborts, range rules, SLVERR and DECERR are free.
 Each group is proved unbounded by induction of depth one over strengthening
-invariants written in the harness, with a limit of 840 seconds per task. A
-bounded task checks the rows group from reset to a depth of 13 cycles without
+invariants written in the harness. Each task has a limit of 1,500 seconds of
+wall time, because the longest tasks take 240 to 270 seconds on a quiet
+machine and ran past 840 seconds under a load average of 20. A bounded task checks the rows group from reset to a depth of 13 cycles without
 any of these invariants.
 
 .. list-table::

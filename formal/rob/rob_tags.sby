@@ -30,7 +30,7 @@ reuse
 bounded bmc
 
 [options]
-timeout 840
+timeout 1500
 prepare: mode prep
 prepare: skip_prep on
 prove: mode prove
