@@ -1692,6 +1692,12 @@ prefix, for example::
 Note that a task run on its own reads whatever design the last ``prepare``
 under that prefix left, and fails when there is none.
 
+The test runner starts each task with ``-d`` and the folder that ``--prefix``
+would give it (``build/h/formal/rob_tags_entry_queue``), so that every task
+keeps its own status database. Under ``--prefix`` the tasks of a proof share
+one database, and ``-f`` deletes it, so a task that started at the same moment
+as another could fail with an sqlite ``disk I/O error`` before its proof began.
+
 Update table
 ~~~~~~~~~~~~
 

@@ -533,8 +533,11 @@ def formal_tests(build_dir):
                 tasks.append(line.split()[0])
         prefix = build_dir / "formal" / script.stem
 
+        # Each task gets the folder that --prefix would give it, named with -d so that it keeps
+        # its own status database. Under --prefix the tasks share one, and a task started with
+        # -f deletes it while another task that has just started has it open.
         def command(task):
-            return ["sby", "-f", "--prefix", str(prefix), str(script.relative_to(ROOT)), task]
+            return ["sby", "-f", "-d", f"{prefix}_{task}", str(script.relative_to(ROOT)), task]
 
         # A proof with a prepare task reads and prepares its design once for all of its tasks,
         # and a failed preparation fails each of them.
