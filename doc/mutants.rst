@@ -332,9 +332,10 @@ reset, or from any starting state that the two share, under an assumption about
 the unit's inputs if it needs one. The assumption must be a property of the
 original design, and task ``TASK`` of the proof ``PROOF`` proves it. The miter
 runs first and the task after it, and the row is equivalent only if both
-report ``PASS``. A row whose miter needs no assumption names no task, and its
-miter alone must report ``PASS``. A failed, undecided or timed-out run
-makes the row an error.
+report ``PASS``. A proof with a ``prepare`` task (the update-table proof) is
+prepared before the task, and the preparation must pass as well. A row whose
+miter needs no assumption names no task, and its miter alone must report
+``PASS``. A failed, undecided or timed-out run makes the row an error.
 
 A waived row is not run, but its line must still be there. Rows that are
 pending, or whose test is listed in ``dv/known_failures.txt``, are reported and

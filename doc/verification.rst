@@ -1683,9 +1683,9 @@ reads the harness with ``read_slang``, runs ``prep``, ``memory_map`` and
 work folder. Each of the other tasks reads that file and then applies only
 its own selection of assertions, assumptions and covers. The test runner runs
 ``prepare`` once per run, before the first proof task, as the build
-``rob_tags``, and a failed preparation fails every ``formal_<task>`` entry.
-A task run by hand must therefore follow ``prepare`` with the same work folder
-prefix, for example::
+``rob_tags prepare``, and a failed preparation fails every ``formal_<task>``
+entry. A task run by hand must therefore follow ``prepare`` with the same work
+folder prefix, for example::
 
    sby --sequential -f --prefix build/h/formal/rob_tags formal/rob/rob_tags.sby prepare entry_queue
 
@@ -1818,11 +1818,23 @@ and gradient-buffer assertions of the checker run in Verilator only.
 Every task assumes all invariants of the cycle before and proves its own
 group, so the groups together close by induction on time. A task that fails,
 stays undecided or reaches its limit fails its entry ``formal_update_<task>``.
-The times are the wall times of the entries in one ``make formal`` run with
-``JOBS=2`` on the shared 8-core machine at a load average of 13 to 20, 76
-seconds for the first eleven tasks. The twelve tasks took 49 seconds together
-in a later run at a similar load. Most of each task's time goes to reading the
-design.
+
+The tasks share one prepared design, as in the reorder-buffer proof. The task
+``prepare`` reads the harness with ``read_slang``, runs ``prep``, ``flatten``,
+``memory_map`` and ``opt -fast``, and writes ``formal_update_table.il`` into its
+work folder, and every other task reads that file. The test runner runs
+``prepare`` once per run as the build ``update_table prepare``, and a failed
+preparation fails every ``formal_update_<task>`` entry. By hand, ``prepare``
+must run first with the same prefix (``build/h/formal/update_table``). The
+solver input of every task (``model/design_smt2.smt2``) is byte for byte the
+one it wrote when it read the design itself.
+
+The times are the medians of the wall times of the entries in three runs of
+``python3 dv/run_tests.py --jobs 2 --tests 'formal_update*'`` on the shared
+8-core machine at a load average of 18 to 22. The preparation took 2.4 to 3.1
+seconds and the twelve tasks 42 to 56 seconds together. Without the prepare
+task, in runs alternating with these, the tasks took 69 to 88 seconds
+together, each up to 3 seconds longer.
 
 .. list-table::
    :header-rows: 1
@@ -1832,30 +1844,30 @@ design.
      - Time (s)
    * - ``rows``
      - A row in at most one entry.
-     - 6.8
+     - 2.6
    * - ``counts``
      - Counts of steps in flight.
-     - 5.4
+     - 3.3
    * - ``closes``
      - No close with steps in flight.
-     - 6.7
+     - 3.6
    * - ``closing_rows``
      - No open or read of a closing row.
-     - 7.1
+     - 3.8
    * - ``words``
      - Accumulator words owned once and freed once.
-     - 7.4
+     - 3.3
    * - ``steps``
      - The checker's count of issued steps of each destination equals the
        steps of that destination in the harness's model of the reorder buffer.
-     - 5.8
+     - 3.9
    * - ``queue``
      - Every queued request belongs to the running job. An open or join names
        a destination below four and its words, and the row that destination
        holds (after an abort, a dropped destination), never a closing row. A
        destination has at most one queued open, and a queued join's
        destination owns its words unless its open is queued ahead of it.
-     - 7.3
+     - 8.1
    * - ``pipeline``
      - The marker is the last occurrence of its job. An occurrence in the
        action stage joins exactly when its row is open, at the destination that
@@ -1865,27 +1877,27 @@ design.
        between jobs and at ``port_done``, except for words that an abort
        dropped. The recency order of
        ``mk_update_table_age`` is a total order.
-     - 7.8
+     - 3.6
    * - ``closing``
      - A closing entry is valid exactly while its close is held or its row is
        under write, and holds that row.
-     - 6.3
+     - 3.6
    * - ``ownership``
      - An open destination whose open has left the queue owns its words, at
        ``W`` times its index. A destination whose open is still queued owns
        none, and one that is neither open nor held for its close owns words
        only after an abort, until ``port_done``.
-     - 5.5
+     - 3.1
    * - ``touched``
      - Every open and every idle destination has been touched since reset,
        also in reset cycles. This is the assumption of the age-order miter
        that proves mutant M72 equivalent.
-     - 5.8
+     - 3.3
    * - ``cover``
      - Reaches all four destinations open and a close on demand at step 8, an
        occurrence waiting on a closing row and freed words claimed again at
        step 11, and a reopen after the last write response at step 13.
-     - 10.1
+     - 7.4
 
 smtbmc with bitwuzla proves every group in about the same time as with yices.
 abc pdr, which needs none of the helper invariants, proved nine groups in 34 to

@@ -515,6 +515,17 @@ PROOFS = (
 )
 
 
+def proof_tasks(script):
+    tasks, in_tasks = [], False
+    for line in script.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            in_tasks = line == "[tasks]"
+        elif in_tasks and line and not line.startswith("#"):
+            tasks.append(line.split()[0])
+    return tasks
+
+
 def formal_tests(build_dir):
     # one run per task of each proof, so that each group passes or fails on its own
     builds, tests = [], []
@@ -524,13 +535,7 @@ def formal_tests(build_dir):
         # the mutant copies hold no formal folder
         if not script.exists():
             continue
-        tasks, in_tasks = [], False
-        for line in script.read_text().splitlines():
-            line = line.strip()
-            if line.startswith("["):
-                in_tasks = line == "[tasks]"
-            elif in_tasks and line and not line.startswith("#"):
-                tasks.append(line.split()[0])
+        tasks = proof_tasks(script)
         prefix = build_dir / "formal" / script.stem
 
         # Each task gets the folder that --prefix would give it, named with -d so that it keeps
@@ -540,11 +545,12 @@ def formal_tests(build_dir):
             return ["sby", "-f", "-d", f"{prefix}_{task}", str(script.relative_to(ROOT)), task]
 
         # A proof with a prepare task reads and prepares its design once for all of its tasks,
-        # and a failed preparation fails each of them.
+        # and a failed preparation fails each of them. The build is named apart from the unit
+        # bench of the same name (update_table), whose time it would otherwise take.
         prepare = None
         if "prepare" in tasks:
             tasks.remove("prepare")
-            prepare = Build(script.stem, [(command("prepare"), ROOT)],
+            prepare = Build(f"{script.stem} prepare", [(command("prepare"), ROOT)],
                             build_dir / "logs" / f"{script.stem}_prepare.log")
             builds.append(prepare)
         tests += [Test(f"{name}{task}", ["formal"], command(task), ROOT, prepare)

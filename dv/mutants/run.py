@@ -15,7 +15,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import BIDS, TIMES, Slots, building, read_times, runtime_build  # noqa: E402
+from run_tests import (BIDS, TIMES, Slots, building, proof_tasks, read_times,  # noqa: E402
+                       runtime_build)
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ("id", "file", "line", "kind", "old", "new", "test", "status")
 NOTE = "# deliberate test bugs, each applied only to a copy of the RTL under the build folder"
@@ -305,8 +306,15 @@ def run_miter(row, build, env, timeout):
     problem = run_sby(["sby", "-f", "-d", str(copy / "miter"), miter], copy / "miter.log", env,
                       timeout)
     if problem is None and task is not None:
-        problem = run_sby(["sby", "-f", "--prefix", str(copy / "proof"), proof, task],
-                          copy / "proof.log", env, timeout)
+        # A proof whose tasks read a prepared design is prepared first. Its tasks find the design
+        # beside their own folders under a prefix named after the script.
+        prefix = str(copy / "proof" / pathlib.Path(proof).stem)
+        if "prepare" in proof_tasks(ROOT / proof):
+            problem = run_sby(["sby", "-f", "--prefix", prefix, proof, "prepare"],
+                              copy / "prepare.log", env, timeout)
+        if problem is None:
+            problem = run_sby(["sby", "-f", "--prefix", prefix, proof, task],
+                              copy / "proof.log", env, timeout)
     if problem is not None:
         return row, "error", f"{time.monotonic() - start:.0f} s, {problem}"
     proved = "the miter" if task is None else f"the miter and {task}"

@@ -1,4 +1,5 @@
 [tasks]
+prepare
 rows prove
 counts prove
 closes prove
@@ -14,6 +15,8 @@ cover
 
 [options]
 timeout 180
+prepare: mode prep
+prepare: skip_prep on
 prove: mode prove
 prove: depth 1
 cover: mode cover
@@ -24,11 +27,16 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top formal_update_table mk_pkg.sv mk_job_if.sv mk_row_if.sv mk_close_if.sv mk_update_status_if.sv mk_fifo.sv mk_update_table_age.sv mk_update_table.sv mk_update_table_chk.sv formal_update_table.sv
-prep -top formal_update_table
-flatten
-memory_map
-opt -fast
+prepare: read_slang -D FORMAL --top formal_update_table mk_pkg.sv mk_job_if.sv mk_row_if.sv mk_close_if.sv mk_update_status_if.sv mk_fifo.sv mk_update_table_age.sv mk_update_table.sv mk_update_table_chk.sv formal_update_table.sv
+prepare: prep -top formal_update_table
+prepare: flatten
+prepare: memory_map
+prepare: opt -fast
+prepare: write_rtlil ../formal_update_table.il
+
+# Every other task reads the design from the prepare task's work folder, which sits beside its
+# own, so prepare must run first with the same prefix.
+~prepare: read_rtlil ../../update_table_prepare/formal_update_table.il
 
 select -set rows formal_update_table/*destination_rows_unique formal_update_table/*open_row_not_closing formal_update_table/*closing_rows_unique
 select -set counts formal_update_table/*counts_match_steps
