@@ -781,9 +781,18 @@ miter assumes that the writer's ``busy`` is high in every cycle in which its
 ``drain0.bag_valid``, ``drain1.bag_valid`` or ``empty_bags.header_valid`` is,
 and under that assumption ``abc pdr`` proves that every output agrees in every
 cycle. Slang cannot leave a unit with interface ports as a black box, so the
-whole hierarchy is read with ``--keep-hierarchy``, which its help calls
+hierarchy is read with ``--keep-hierarchy``, which its help calls
 experimental. If one of the three valids is renamed, yosys stops on the
 missing wire and the row is an error.
+
+The leaf modules that have no interface port are read as black boxes
+(``--blackboxed-module``): the RAM and FIFO wrappers, the eleven
+floating-point modules and 17 others, listed in the script. This halves the
+memory of each read. Every instance of them lies inside a unit that is cut, so
+the miter is unchanged, and the AIGER model that sby hands to abc
+(``model/design_aiger.aig``) is byte for byte the one of a full read. A listed
+module that the power controller came to hold would stay a black box there,
+and ``sim`` stops on it, so the row would be an error.
 
 The assumption is shown by task ``busy_while_offered`` of
 ``formal/out_writer/out_writer.sby``. The task cuts every register and latch of
@@ -798,10 +807,17 @@ enabled only with both the job engine and the streamer, or M73 is run without
 its assumption. It fails one cycle after reset, on ``qactive``, when the busy
 term of the index streamer needs both its busy and its outstanding flag. The
 task fails in its first step when the writer's ``busy`` leaves out
-``drain1.bag_valid``. ``run.py --jobs 2 --ids M73`` proved the row in 127
-seconds of wall-clock time at a load average of about 16. The miter took 117
-seconds, most of them in reading the two designs, and the task 8 seconds. The
-miter's yosys takes about 2 GB.
+``drain1.bag_valid``. These faults were run again on the black-box read and
+fail at the same steps.
+
+``python3 dv/mutants/run.py --build build/f --jobs 1 --ids M73`` proved the row
+in 42 seconds of wall-clock time at a load average of about 20, and in 94
+seconds with ``--ids M72,M73`` beside a formal run, with a peak resident set of
+0.97 GB (``/usr/bin/time -v``). The miter's yosys, which reads and cuts the two
+designs, used 22 and 23 seconds of CPU time, and the task took 8 and 19
+seconds. With every module read in full, the first command took 123 and 198
+seconds at load averages of 15 to 21, with a peak of 1.99 GB, and the miter's
+yosys used 103 and 115 seconds of CPU time.
 
 M60 queued an empty bag in the reduction datapath on any accumulator claim. Empty
 bags no longer reach the ports, so the empty-bag queue and its line were

@@ -11,9 +11,12 @@ abc pdr
 # sees the same inputs in both designs answers both alike. Both designs start from the state after
 # one reset edge.
 
+# The leaf modules in black_boxes.f are read as black boxes, which halves the memory of each read.
+# Slang cannot do this for a module with interface ports, and none of these has one. Every instance
+# of them lies inside a cut unit, and sim stops on a black box left in the power controller.
+
 # original
-read_slang --keep-hierarchy --top mk_emb --dir-prefix original/ -f original/rtl/mk_emb.f
-hierarchy -top mk_emb
+read_slang --keep-hierarchy --top mk_emb --dir-prefix original/ -f original/rtl/mk_emb.f -f black_boxes.f
 expose -evert mk_emb/c:* mk_emb/c:power_ctrl %d
 hierarchy -top mk_emb
 flatten
@@ -22,8 +25,7 @@ rename mk_emb original
 design -stash original
 
 # mutant, cut the same way
-read_slang --keep-hierarchy --top mk_emb --dir-prefix mutant/ -f mutant/rtl/mk_emb.f
-hierarchy -top mk_emb
+read_slang --keep-hierarchy --top mk_emb --dir-prefix mutant/ -f mutant/rtl/mk_emb.f -f black_boxes.f
 expose -evert mk_emb/c:* mk_emb/c:power_ctrl %d
 hierarchy -top mk_emb
 flatten
@@ -47,3 +49,36 @@ cd ..
 original/rtl rtl
 mutant/rtl rtl
 mutant/rtl/top/mk_emb.sv $MUTANT_COPY/rtl/top/mk_emb.sv
+
+[file black_boxes.f]
+--blackboxed-module mk_ram_1r1w
+--blackboxed-module mk_ram_1rw
+--blackboxed-module mk_fifo
+--blackboxed-module mk_fp_align
+--blackboxed-module mk_fp_dequant
+--blackboxed-module mk_fp_divide
+--blackboxed-module mk_fp_divide_step
+--blackboxed-module mk_fp_fma
+--blackboxed-module mk_fp_lzc
+--blackboxed-module mk_fp_max
+--blackboxed-module mk_fp_narrow
+--blackboxed-module mk_fp_normalize
+--blackboxed-module mk_fp_round
+--blackboxed-module mk_fp_widen
+--blackboxed-module mk_row_cache_replace
+--blackboxed-module mk_row_cache_state
+--blackboxed-module mk_row_cache_fill_queue
+--blackboxed-module mk_row_cache_data
+--blackboxed-module mk_row_cache_ways
+--blackboxed-module mk_reduce_group
+--blackboxed-module mk_rob_lookup
+--blackboxed-module mk_row_addr_header_queue
+--blackboxed-module mk_update_table_age
+--blackboxed-module mk_row_writer_pack
+--blackboxed-module mk_index_streamer_fetch
+--blackboxed-module mk_index_streamer_range
+--blackboxed-module mk_index_streamer_queue
+--blackboxed-module mk_index_streamer_scan
+--blackboxed-module mk_job_engine_slot
+--blackboxed-module mk_regs_counter
+--blackboxed-module mk_regs_log
