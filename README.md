@@ -279,7 +279,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Gate-level checks of the full netlist | No top-level test has run on a synthesized netlist, which the requirements ask of a release. `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The unit testbenches and the reset from X ran on the four routed unit netlists (`make gate`). The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
-| `make formal` time and proof limits | The reorder-buffer design is read and prepared once per run (`build rob_tags`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time, 2,130 s of it in the reorder-buffer tasks (longest 347 s, `formal_tracker_bursts`) and 85 s in the twelve update-table tasks. `make formal` alone on 8 cores was not timed (about 6 minutes expected). Each reorder-buffer task has 1,500 s of wall time. In a clean-clone `make ci` beside a unit layout and other builds (load average about 20), `formal_tracker_bursts` and `formal_entry_queue` ran past the earlier limit of 840 s and failed, while the quiet clean-clone `make ci` took at most 266 s for any task. |
+| `make formal` time and proof limits | The reorder-buffer design is read and prepared once per run (`build rob_tags prepare`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. The update-table design is prepared likewise (`build update_table prepare`, 3 s). Each task has its own sby work folder and status database, because tasks started together under one `--prefix` shared a database that a task started with `-f` deleted, which failed a task with a disk I/O error in two of four runs of the update-table proof. `python3 dv/run_tests.py --jobs 2 --tests formal` passed all 40 entries in 1,621 s of wall time at a load of 9 to 20. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time, 2,130 s of it in the reorder-buffer tasks (longest 347 s, `formal_tracker_bursts`) and 85 s in the twelve update-table tasks. `make formal` alone on 8 cores was not timed (about 6 minutes expected). Each reorder-buffer task has 1,500 s of wall time. In a clean-clone `make ci` beside a unit layout and other builds (load average about 20), `formal_tracker_bursts` and `formal_entry_queue` ran past the earlier limit of 840 s and failed, while the quiet clean-clone `make ci` took at most 266 s for any task. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
