@@ -98,12 +98,7 @@ void Env::write(uint32_t address, uint32_t value, bool expect_error) {
   if (result.error != expect_error)
     fail(format("APB write of 0x%08x to 0x%04x: pslverr %d, expected %d", value, address, result.error,
                 expect_error));
-  if (address == reg::kCountClear && (value & 1) && !result.error) {
-    stall_base_known_ = true;
-    stall_base_ = 0;
-    stall_base_cycle_ = result.end_cycle;
-    stall_bound_ = 0;
-  }
+  if (address == reg::kCountClear && (value & 1) && !result.error) restart_stall_count(result.end_cycle);
 }
 
 uint64_t Env::read_counter(uint32_t address) {
@@ -1430,12 +1425,7 @@ uint32_t Env::failed_row_writes(uint32_t seq, uint64_t address) const {
 // the beat count of the row manager shows.
 void Env::read_hook() {
   // a reset clears the counters
-  if (h.in_reset()) {
-    stall_base_known_ = true;
-    stall_base_ = 0;
-    stall_base_cycle_ = h.cycle;
-    stall_bound_ = 0;
-  }
+  if (h.in_reset()) restart_stall_count(h.cycle);
   for (int port = 0; port < 2; port++) {
     ReadSubordinate& read = h.row[port];
     if (h.in_reset()) {
@@ -1514,6 +1504,13 @@ void Env::check_late_read_errors(const std::map<std::tuple<uint32_t, uint32_t, u
 // A scatter-add job's ports wait only between the first read of its offsets and its completion
 // address, and while it runs no other job does. A port that none of its indices reach never waits.
 // A gather job in the window leaves the count unchecked until the counter is read again.
+void Env::restart_stall_count(uint64_t cycle) {
+  stall_base_known_ = true;
+  stall_base_ = 0;
+  stall_base_cycle_ = cycle;
+  stall_bound_ = 0;
+}
+
 void Env::check_count_stalls() {
   bool scatter_phase = false;
   std::vector<std::pair<uint64_t, uint64_t>> spans[2];

@@ -287,6 +287,8 @@ class Env {
   uint32_t failed_row_writes(uint32_t seq, uint64_t address) const;
   void read_hook();
   void check_count_stalls();
+  // COUNT_STALLS reads zero from this cycle on, after a reset or a COUNT_CLEAR write
+  void restart_stall_count(uint64_t cycle);
   void check_first_burst(uint32_t seq, const FirstBurst& burst);
   void note_abort(uint32_t seq);
   void watch_hook();
