@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -906,6 +907,115 @@ void test_spec_scatter_no_start(Env& env) {
   }
 }
 
+// log details that name a transfer carry the address of the burst that failed
+
+void expect_burst_addresses(const LogContents& log, uint32_t code, uint32_t seq, const std::set<uint64_t>& failed,
+                            const char* what) {
+  std::set<uint64_t> logged;
+  for (const mk::LogEntry& entry : log.entries) {
+    if (entry.code != code || entry.seq != seq) continue;
+    if (!failed.count(entry.detail))
+      fail(format("%s: %s does not name a burst answered with an error", what, entry.text().c_str()));
+    logged.insert(entry.detail);
+  }
+  if (logged.empty()) fail(format("%s: no entry with code %u", what, code));
+  printf("%s: %zu bursts answered with an error, %zu of them logged\n", what, failed.size(), logged.size());
+}
+
+void test_spec_log_addresses(Env& env) {
+  env.h.set_knobs(knobs_for("short"));
+  start(env);
+  const Table table = env.create_table(840, 100, 64, mk::kFp32);
+  std::set<uint64_t> failed_writes;
+  std::set<uint64_t> failed_reads;
+  auto previous_data = env.h.control_write.on_data;
+  auto previous_request = env.h.control_read.on_request;
+  env.h.control_write.on_data = [&, previous_data](WriteBurst& burst) {
+    if (burst.id == 1 && burst.response) failed_writes.insert(burst.address);
+    previous_data(burst);
+  };
+  env.h.control_read.on_request = [&, previous_request](const ReadBurst& burst, uint64_t cycle) {
+    for (const mk::ErrorRange& range : env.h.errors)
+      if (range.on_read && range.overlaps(burst.address, 32ull * burst.beats)) failed_reads.insert(burst.address);
+    previous_request(burst, cycle);
+  };
+
+  // output write errors on two vectors, and an error on the index array of a second job
+  const mk::JobDescriptor writes = env.build_job(spec_for(table, env.random_bags(12, 1, 5, table.rows())));
+  add_error(env, error_at(writes.output_base + 5 * writes.output_stride + 100, kRespSlverr, true, 4));
+  add_error(env, error_at(writes.output_base + 9 * writes.output_stride + 250, kRespDecerr, true, 2));
+  const uint32_t write_seq = env.submit(writes);
+  JobSpec array_spec = spec_for(table, env.random_bags(30, 2, 6, table.rows()));
+  array_spec.index64 = true;
+  const mk::JobDescriptor arrays = env.build_job(array_spec);
+  add_error(env, error_at(arrays.index_base + 8 * 70, kRespSlverr, false, 8));
+  const uint32_t array_seq = env.submit(arrays);
+  run_and_check(env);
+  expect_status(env, write_seq, mk::kStatusWriteError);
+  expect_status(env, array_seq, mk::kStatusArrayError);
+  expect_burst_addresses(env.last_log, mk::kLogOutputWrite, write_seq, failed_writes, "output write errors");
+  expect_burst_addresses(env.last_log, mk::kLogArrayRead, array_seq, failed_reads, "index read error");
+  clear_errors(env);
+
+  // a descriptor read error halts the queue
+  failed_reads.clear();
+  for (int i = 0; i < 4; i++) env.post(env.build_job(spec_for(table, env.random_bags(4, 1, 4, table.rows()))));
+  env.h.errors.push_back(error_at(env.sq_base() + 64ull * ((env.posted() - 2) % env.sq_size()) + 4, kRespDecerr,
+                                  false, 4));
+  env.halted = true;
+  env.ring();
+  env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusHalted) != 0; }, 100000, "HALTED");
+  wait_status_clear(env, reg::kStatusBusy, "BUSY to fall after the halt");
+  const LogContents log = env.drain_log();
+  std::set<uint64_t> halts;
+  for (const mk::LogEntry& entry : log.entries)
+    if (entry.code == mk::kLogQueueHalted) halts.insert(entry.detail);
+  if (halts.size() != 1 || !failed_reads.count(*halts.begin()))
+    fail(format("%zu queue halt entries, the first at 0x%llx, expected the address of the failed descriptor read",
+                halts.size(), halts.empty() ? 0ull : (unsigned long long)*halts.begin()));
+  env.h.control_write.on_data = previous_data;
+  env.h.control_read.on_request = previous_request;
+  env.h.errors.clear();
+  env.disable_ring();
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  env.enable_ring();
+  submit(env, spec_for(table, env.random_bags(4, 1, 4, table.rows())));
+  run_and_check(env);
+}
+
+// COMPLETION follows the IRQ bit of each job's control word, whatever the job's status
+
+void test_spec_irq_per_job(Env& env) {
+  env.h.set_knobs(knobs_for("short"));
+  start(env);
+  const Table table = env.create_table(850, 100, 16, mk::kFp32);
+  env.write_table(851, mk::TableDescriptor::make(table.base(), 100, 64, 7, mk::kFp32, false));
+  const Table slow = env.create_table(852, 100, 16, mk::kFp16);
+  delay_rows(env, slow, 0, slow.rows(), 2000);
+
+  enum class Kind { kNormal, kInvalid, kEmpty, kRangeAbort, kScatter, kSoftwareAbort };
+  const Kind kinds[] = {Kind::kNormal, Kind::kInvalid, Kind::kEmpty, Kind::kRangeAbort, Kind::kScatter,
+                        Kind::kSoftwareAbort};
+  for (const Kind kind : kinds)
+    for (bool irq : {true, false}) {
+      const Table& used = kind == Kind::kSoftwareAbort ? slow : table;
+      Bags bags = kind == Kind::kEmpty ? Bags() : env.random_bags(6, 1, 5, used.rows());
+      if (kind == Kind::kRangeAbort) bags[2].push_back(used.rows() + 3);
+      JobSpec spec = spec_for(used, bags);
+      spec.irq = irq;
+      spec.abort_rule = kind == Kind::kRangeAbort;
+      spec.scatter = kind == Kind::kScatter;
+      mk::JobDescriptor d = env.build_job(spec);
+      if (kind == Kind::kInvalid) d.control = (d.control & ~0x3FFu) | 851;
+      const uint32_t seq = env.submit(d);
+      if (kind == Kind::kSoftwareAbort) {
+        env.h.run_until([&] { return rows_in_flight(env) > 0; }, 20000, "row reads of the job to abort");
+        if (env.abort_job(seq).outcome != reg::kAbortTaken) fail("abort of a job with rows in flight not taken");
+      }
+      run_and_check(env);
+    }
+}
+
 const TestRegistration registrations[] = {
     {"spec_register_access", test_spec_register_access},
     {"spec_register_fields", test_spec_register_fields},
@@ -924,6 +1034,8 @@ const TestRegistration registrations[] = {
     {"spec_row_bursts", test_spec_row_bursts},
     {"spec_scatter_counters", test_spec_scatter_counters},
     {"spec_scatter_no_start", test_spec_scatter_no_start},
+    {"spec_log_addresses", test_spec_log_addresses},
+    {"spec_irq_per_job", test_spec_irq_per_job},
 };
 
 }  // namespace
