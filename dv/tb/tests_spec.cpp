@@ -316,6 +316,18 @@ void test_spec_ring_rules(Env& env) {
   expect_read(env, reg::kSqHead, 6, "SQ_HEAD after six jobs");
   expect_read(env, reg::kCqTail, 6, "CQ_TAIL after six jobs");
   env.h.run_until([&] { return env.read(reg::kCqHead) == 6; }, 2000, "CQ_HEAD to reach the last record");
+
+  // CQ_HEAD may go back as far as a full ring, and SQ_TAIL may repeat SQ_HEAD
+  expect_refused(env, reg::kCqHead, 1, "CQ_HEAD five records below CQ_TAIL in a ring of four");
+  expect_refused(env, reg::kCqHead, 7, "CQ_HEAD above CQ_TAIL");
+  expect_refused(env, reg::kSqTail, 11, "SQ_TAIL five beyond SQ_HEAD");
+  expect_refused(env, reg::kSqTail, 5, "SQ_TAIL below SQ_HEAD");
+  env.auto_consume = false;
+  env.set_cq_head(2);
+  expect_read(env, reg::kCqHead, 2, "CQ_HEAD written four records below CQ_TAIL");
+  env.set_cq_head(6);
+  env.auto_consume = true;
+  env.write(reg::kSqTail, 6);
   env.disable_ring();
   env.enable_ring();
   for (const Register& r : {Register{reg::kSqTail, "SQ_TAIL"}, Register{reg::kSqHead, "SQ_HEAD"},
@@ -1016,6 +1028,37 @@ void test_spec_irq_per_job(Env& env) {
     }
 }
 
+// a finished job that waits for room in the completion ring has not committed, so an abort is taken
+
+void test_spec_abort_waiting_room(Env& env) {
+  env.h.set_knobs(knobs_for("short"));
+  start(env, false, 8, 1);
+  env.auto_consume = false;
+  const Table table = env.create_table(860, 100, 32, mk::kFp32);
+  for (int i = 0; i < 4; i++) env.post(env.build_job(spec_for(table, env.random_bags(5, 1, 5, table.rows()))));
+  env.ring();
+  env.wait_records(2);
+  env.h.run(3000);
+  if (env.record_count() != 2) fail(format("%zu records with a completion ring of two", env.record_count()));
+  if (env.h.row[0].outstanding() || env.h.row[1].outstanding() || env.h.control_write.outstanding())
+    fail("jobs 2 and 3 have not finished after 3,000 cycles");
+
+  // job 2 finished and waits for room, job 1 has its record written
+  const AbortResult waiting = env.abort_job(2);
+  if (waiting.error || waiting.outcome != reg::kAbortTaken)
+    fail(format("abort of a finished job waiting for room: pslverr %d outcome %u, expected taken", waiting.error,
+                waiting.outcome));
+  const AbortResult written = env.abort_job(1);
+  if (written.outcome != reg::kAbortIgnored)
+    fail(format("abort of a job whose record is written: outcome %u, expected ignored", written.outcome));
+  env.auto_consume = true;
+  run_and_check(env);
+  expect_status(env, 2, mk::kStatusAborted);
+  expect_status(env, 3, mk::kStatusOk);
+  submit(env, spec_for(table, env.random_bags(5, 1, 5, table.rows())));
+  run_and_check(env);
+}
+
 const TestRegistration registrations[] = {
     {"spec_register_access", test_spec_register_access},
     {"spec_register_fields", test_spec_register_fields},
@@ -1036,6 +1079,7 @@ const TestRegistration registrations[] = {
     {"spec_scatter_no_start", test_spec_scatter_no_start},
     {"spec_log_addresses", test_spec_log_addresses},
     {"spec_irq_per_job", test_spec_irq_per_job},
+    {"spec_abort_waiting_room", test_spec_abort_waiting_room},
 };
 
 }  // namespace
