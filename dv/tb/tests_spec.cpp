@@ -141,6 +141,10 @@ void test_spec_register_access(Env& env) {
     if (!write.error) fail(format("write of read-only 0x%04x completed without pslverr", address));
   }
   expect_unchanged(env, before, "writes to read-only registers");
+
+  // a pop of the empty log breaks no rule
+  if (env.h.apb_write(reg::kLogPop, 1).error) fail("LOG_POP with the log empty completed with pslverr");
+  expect_read(env, reg::kLogStatus, 0, "LOG_STATUS after a pop of the empty log");
   if (env.read(reg::kStatus) & (reg::kStatusBusy | reg::kStatusHalted))
     fail("STATUS shows BUSY or HALTED after a write to it");
 
@@ -682,6 +686,10 @@ void test_spec_way_enable_busy(Env& env) {
   if (control != 0x0001)
     fail(format("CACHE_CONTROL reads 0x%08x after a refused write of 0x0000FF00, expected 0x00000001", control));
 
+  // an invalidate breaks no rule during a way change
+  if (env.h.apb_write(reg::kCacheInvalidate, 1).error)
+    fail("CACHE_INVALIDATE during a way change completed with pslverr");
+
   // the same mask with CACHE_ENABLE changed, which the specification does not rule on
   const ApbResult same_mask = env.h.apb_write(reg::kCacheControl, 0x0000);
   printf("write of the mask in force with CACHE_ENABLE cleared during a way change: pslverr %d, CACHE_CONTROL "
@@ -1051,6 +1059,12 @@ void test_spec_abort_waiting_room(Env& env) {
   const AbortResult written = env.abort_job(1);
   if (written.outcome != reg::kAbortIgnored)
     fail(format("abort of a job whose record is written: outcome %u, expected ignored", written.outcome));
+  for (uint32_t never : {0xFFFFFFFFu, 0x80000002u, 0x7FFFFFFFu}) {
+    const AbortResult result = env.abort_job(never);
+    if (result.error || result.outcome != reg::kAbortIgnored)
+      fail(format("abort of job 0x%08x, never posted: pslverr %d outcome %u, expected ignored", never, result.error,
+                  result.outcome));
+  }
   env.auto_consume = true;
   run_and_check(env);
   expect_status(env, 2, mk::kStatusAborted);
