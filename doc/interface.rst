@@ -176,7 +176,7 @@ arrays and writes output vectors and completion records.
    * - Job descriptors
      - read
      - 0
-     - Two 32-byte beats per descriptor.
+     - One burst of two 32-byte beats per descriptor.
    * - Offset array
      - read
      - 1
@@ -246,8 +246,9 @@ to a halted queue count as waiting until ``RING_ENABLE`` is cleared.
 
 ``qactive`` is high while the block has work or wants the clock: a job in a
 slot, an outstanding AXI transaction, a posted descriptor not yet fetched, a
-cache way change in progress, or ``psel`` high. The ``psel`` term is combinational, so the request for the clock
-appears even when ``clk`` is stopped after the block has accepted. An APB
+cache way change in progress, or ``psel`` high. The ``psel`` term is
+combinational, so the request for the clock appears even when ``clk`` is
+stopped after the block has accepted. An APB
 access while Stopped completes only after the power controller has raised
 ``qreqn`` again.
 
@@ -302,8 +303,9 @@ its slots.
 Register map
 ------------
 
-Registers are 32 bits wide. Reserved bits read as zero and are ignored on
-writes. An access to an unmapped address, a write to a read-only register, or
+Registers are 32 bits wide. Reserved bits, of the registers and of the table
+descriptor words, read as zero and are ignored on writes. Write-only registers
+read as zero without ``pslverr``. An access to an unmapped address, a write to a read-only register, or
 a write that breaks a rule given below completes with ``pslverr`` high and has
 no effect. ``pstrb`` selects the bytes written.
 
@@ -385,7 +387,7 @@ no effect. ``pstrb`` selects the bytes written.
      - ``ABORT_STATUS``
      - RO
      - Bits [1:0] result of the last abort (0 taken, 1 held, 2 ignored, 3
-       rejected), bits [6:4] number of held aborts.
+       rejected), bits [6:4] number of held aborts. Reset 0.
    * - 0x0060
      - ``IRQ_STATUS``
      - RW1C
@@ -519,7 +521,7 @@ Interrupt causes
    * - 0
      - ``COMPLETION``
      - A completion record of a job with ``IRQ`` set in its control word is
-       written.
+       written. A job aborted before its descriptor was read never sets it.
    * - 1
      - ``JOB_ERROR``
      - A completion record with a status other than OK or OK_FLAGGED is
@@ -1160,8 +1162,10 @@ a way change. ``WAY_CHANGE_BUSY`` is high until the ways being turned off have
 no pending fill and are invalid, and for at least one cycle when ways are only
 turned on. The ``WAY_CHANGE`` interrupt is set when it ends. A write of the
 mask already in force starts nothing and sets no interrupt. A way that is
-turned on again starts invalid. A further write to ``WAY_ENABLE`` while busy
-completes with ``pslverr``.
+turned on again starts invalid. A write that changes ``WAY_ENABLE`` while busy
+completes with ``pslverr`` and changes nothing, ``CACHE_ENABLE`` included. A
+write that keeps the mask in force is accepted while busy, and
+``CACHE_INVALIDATE`` is accepted during a way change.
 
 Power
 -----
@@ -1198,8 +1202,9 @@ An idle block with ``CLOCK_GATING`` set reads 0 in bits [13:8] once 16 cycles
 have passed since its last work, and an APB access does not wake a unit by
 itself. A unit's work includes every AXI transaction it has outstanding, and
 a port's bit stays 1 while the port has a row read or a row write outstanding.
-In the Stopped state of the Q-Channel every bit reads 1, because the power
-controller outside the block stops ``clk``.
+In the Stopped state of the Q-Channel every unit clock enable is held at 1,
+because the power controller outside the block stops ``clk``, and the bits
+cannot be read then.
 
 Ordering between requests
 -------------------------
