@@ -1101,6 +1101,17 @@ otherwise it runs with the ``short`` profile and clock gating on.
        starts must then leave no hit, which shows that the check sees an
        invalidation.
      -
+   * - ``spec_*`` (``dv/tb/tests_spec.txt``, 20 tests)
+     - Directed checks of statements of the specification that no other
+       top-level test checked: register decode, fields and reserved bits,
+       ring write rules, held aborts, unread descriptor bytes and weights,
+       arrays that wrap past the top of the address space, the IDs and
+       bursts of the control streams, output bursts awaiting responses, log
+       saturation and log addresses, way changes while busy, Q-Channel denial
+       while a completion write is outstanding, row bursts, scatter-add
+       counters and jobs that never start, the ``COMPLETION`` cause per job,
+       and aborts while a job waits for ring room.
+     -
 
 The rows of a job that a later scatter-add job of the same phase updates
 again are checked through that later job, whose prediction starts from the
