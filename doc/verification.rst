@@ -1110,7 +1110,9 @@ otherwise it runs with the ``short`` profile and clock gating on.
        saturation and log addresses, way changes while busy, Q-Channel denial
        while a completion write is outstanding, row bursts, scatter-add
        counters and jobs that never start, the ``COMPLETION`` cause per job,
-       and aborts while a job waits for ring room.
+       aborts while a job waits for ring room, and quiescence denied while
+       descriptors are posted to a halted queue until ``RING_ENABLE`` is
+       cleared.
      -
 
 The rows of a job that a later scatter-add job of the same phase updates

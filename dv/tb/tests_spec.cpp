@@ -1073,6 +1073,49 @@ void test_spec_abort_waiting_room(Env& env) {
   run_and_check(env);
 }
 
+// descriptors posted to a halted queue count as waiting until RING_ENABLE is cleared
+
+void test_spec_halt_quiescence(Env& env) {
+  env.h.set_knobs(knobs_for("short"));
+  start(env);
+  const Table table = env.create_table(870, 100, 32, mk::kFp32);
+  const uint32_t posted = 12;
+  for (uint32_t i = 0; i < posted; i++)
+    env.post(env.build_job(spec_for(table, env.random_bags(6, 1, 6, table.rows()))));
+  mk::ErrorRange range;
+  range.base = env.cq_base() + 32 * 2;
+  range.size = 32;
+  range.on_read = false;
+  range.on_write = true;
+  env.h.errors.push_back(range);
+  env.halted = true;
+  env.auto_consume = false;
+  env.ring();
+
+  env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusHalted) != 0; }, 100000, "HALTED");
+  env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusBusy) == 0; }, 200000, "BUSY to fall");
+  const uint32_t head = env.read(reg::kSqHead);
+  if (head >= posted) fail(format("all %u descriptors fetched before the queue halted", posted));
+  env.h.run(200);
+  if (!env.h.qactive()) fail(format("qactive low with %u descriptors posted to a halted queue", posted - head));
+  if (env.h.request_quiescence()) fail("quiescence accepted with descriptors posted to a halted queue");
+  env.h.release_quiescence();
+
+  env.h.errors.clear();
+  env.disable_ring();
+  env.h.run(50);
+  if (env.h.qactive()) fail("qactive high once RING_ENABLE was cleared on the halted queue");
+  if (!env.h.request_quiescence()) fail("quiescence denied once RING_ENABLE was cleared on the halted queue");
+  env.h.release_quiescence();
+
+  env.drain_log();
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  env.enable_ring();
+  env.auto_consume = true;
+  submit(env, spec_for(table, env.random_bags(6, 1, 6, table.rows())));
+  run_and_check(env);
+}
+
 const TestRegistration registrations[] = {
     {"spec_register_access", test_spec_register_access},
     {"spec_register_fields", test_spec_register_fields},
@@ -1094,6 +1137,7 @@ const TestRegistration registrations[] = {
     {"spec_log_addresses", test_spec_log_addresses},
     {"spec_irq_per_job", test_spec_irq_per_job},
     {"spec_abort_waiting_room", test_spec_abort_waiting_room},
+    {"spec_halt_quiescence", test_spec_halt_quiescence},
 };
 
 }  // namespace
