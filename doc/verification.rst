@@ -1101,7 +1101,7 @@ otherwise it runs with the ``short`` profile and clock gating on.
        starts must then leave no hit, which shows that the check sees an
        invalidation.
      -
-   * - ``spec_*`` (``dv/tb/tests_spec.txt``, 20 tests)
+   * - ``spec_*`` (``dv/tb/tests_spec.txt``, 21 tests)
      - Directed checks of statements of the specification that no other
        top-level test checked: register decode, fields and reserved bits,
        ring write rules, held aborts, unread descriptor bytes and weights,
