@@ -971,6 +971,64 @@ void test_hunt_abort_output(Env& env) {
   if (taken < rounds / 2) fail(format("%s: only %u aborts taken", name, taken));
 }
 
+// Aborts held for descriptors behind a halted queue are dropped when the ring is disabled, so jobs
+// posted after the ring is enabled again with the same sequence numbers run normally.
+void test_hunt_held_abort_ring(Env& env) {
+  const char* name = "hunt_held_abort_ring";
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, false, 4, 4);
+  const Table table = env.create_table(815, 200, 48, mk::kFp16);
+  const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 3));
+  for (uint32_t round = 0; round < rounds; round++) {
+    const uint32_t failing = static_cast<uint32_t>(env.h.rng.range(0, 3));
+    const uint32_t jobs = 12;
+    for (uint32_t j = 0; j < jobs; j++) env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
+    mk::ErrorRange range;
+    range.base = env.sq_base() + 64ull * failing + 8 * env.h.rng.range(0, 7);
+    range.size = 4;
+    env.h.errors.push_back(range);
+    env.halted = true;
+
+    // a record acknowledged after the halt is not counted in CQ_TAIL, so none is consumed meanwhile
+    env.auto_consume = false;
+    env.ring();
+
+    // four aborts held for the last descriptors, which the halted queue never fetches
+    uint32_t held = 0;
+    for (uint32_t seq = jobs - 4; seq < jobs; seq++) {
+      const AbortResult result = env.abort_job(seq);
+      if (result.outcome == reg::kAbortHeld) held++;
+    }
+    env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusHalted) != 0; }, 100000, "HALTED");
+    env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusBusy) == 0; }, 200000, "BUSY to fall");
+    const uint32_t before = env.read(reg::kAbortStatus);
+    if (((before >> 4) & 7) != held)
+      fail(format("%s: ABORT_STATUS 0x%08x with %u aborts held", name, before, held));
+    if (held == 4 && !(env.read(reg::kStatus) & reg::kStatusHeldFull))
+      fail(format("%s: HELD_FULL clear with four aborts held", name));
+    env.drain_log();
+
+    // disabling the ring drops the held aborts
+    env.h.errors.clear();
+    env.disable_ring();
+    const uint32_t after = env.read(reg::kAbortStatus);
+    if ((after >> 4) & 7) fail(format("%s: ABORT_STATUS 0x%08x after the ring was disabled", name, after));
+    if (env.read(reg::kStatus) & reg::kStatusHeldFull) fail(format("%s: HELD_FULL set with the ring disabled", name));
+    env.write(reg::kIrqStatus, reg::kIrqAll);
+    env.enable_ring();
+    env.auto_consume = true;
+    printf("%s: round %u: descriptor %u failed, %u aborts held\n", name, round, failing, held);
+    if (held == 0) fail(format("%s: no abort was held", name));
+
+    for (uint32_t j = 0; j < jobs; j++) env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
+    env.ring();
+    run_and_check(env);
+    for (uint32_t seq = 0; seq < jobs; seq++) expect_status(env, seq, mk::kStatusOk);
+    env.disable_ring();
+    env.enable_ring();
+  }
+}
+
 const TestRegistration registrations[] = {
     {"hunt_abort_mix", test_hunt_abort_mix},
     {"hunt_qchannel_traffic", test_hunt_qchannel_traffic},
@@ -980,6 +1038,7 @@ const TestRegistration registrations[] = {
     {"hunt_split_errors", test_hunt_split_errors},
     {"hunt_reset_random", test_hunt_reset_random},
     {"hunt_abort_output", test_hunt_abort_output},
+    {"hunt_held_abort_ring", test_hunt_held_abort_ring},
 };
 
 }  // namespace
