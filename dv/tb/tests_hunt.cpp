@@ -38,7 +38,8 @@ std::string latency_for(Env& env) {
 Table random_table(Env& env, uint32_t index, uint32_t format, uint64_t most_rows, bool cacheable) {
   const uint32_t dim = static_cast<uint32_t>(env.h.rng.chance(75) ? env.h.rng.range(8, 160) : env.h.rng.range(8, 1024));
   const uint32_t size = mk::row_bytes(format, dim);
-  const uint32_t pitch = ((size + 3) / 4) * 4 + 4 * static_cast<uint32_t>(env.h.rng.chance(50) ? 0 : env.h.rng.range(0, 24));
+  const uint32_t pitch =
+      ((size + 3) / 4) * 4 + 4 * static_cast<uint32_t>(env.h.rng.chance(50) ? 0 : env.h.rng.range(0, 24));
   const Values values = env.h.rng.chance(25) ? Values::kSpecials : Values::kSmall;
   return env.create_table(index, env.h.rng.range(8, most_rows), dim, format, pitch, values, cacheable,
                           4 * static_cast<uint32_t>(env.h.rng.range(0, 15)));
@@ -90,7 +91,8 @@ void test_hunt_abort_mix(Env& env) {
 
   std::vector<Table> tables;
   for (uint32_t t = 0; t < 7; t++) {
-    const uint32_t format = t < 4 ? kScatterFormats[env.h.rng.range(0, 2)] : static_cast<uint32_t>(env.h.rng.range(0, 4));
+    const uint32_t format =
+        t < 4 ? kScatterFormats[env.h.rng.range(0, 2)] : static_cast<uint32_t>(env.h.rng.range(0, 4));
     tables.push_back(random_table(env, 700 + t, format, 300, env.h.rng.chance(60)));
   }
   if (errors)
@@ -142,9 +144,12 @@ void test_hunt_abort_mix(Env& env) {
       }
       if (wait == 3) {
         const uint64_t begin = env.h.cycle;
-        env.h.run_until([&] {
-          return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 || env.h.cycle - begin > 3000;
-        }, 20000, "row writes before the abort");
+        env.h.run_until(
+            [&] {
+              return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 ||
+                     env.h.cycle - begin > 3000;
+            },
+            20000, "row writes before the abort");
       }
       // The environment takes every row read after the previous record address as the next
       // scatter-add job's, so the records of the jobs that a queue abort ends are waited for before
@@ -200,8 +205,10 @@ void test_hunt_abort_mix(Env& env) {
     }
     finish(env, name);
   }
-  printf("%s: %u jobs, %u scatter-add, aborts taken %u, held %u, ignored %u, queue aborts %u, quiescence accepted "
-         "%u times\n", name, env.posted(), scatter_jobs, taken, held, ignored, queue_aborts, quiescent);
+  printf(
+      "%s: %u jobs, %u scatter-add, aborts taken %u, held %u, ignored %u, queue aborts %u, quiescence accepted "
+      "%u times\n",
+      name, env.posted(), scatter_jobs, taken, held, ignored, queue_aborts, quiescent);
 }
 
 // Quiescence requests at random points of gather and scatter-add traffic. An accept must find no job
@@ -308,7 +315,8 @@ void test_hunt_qchannel_traffic(Env& env) {
   printf("%s: %u accepts (%u after a long idle, %u with a doorbell waiting), %u denies, %u jobs\n", name, accepts,
          idle_accepts, stopped_doorbells, denies, env.posted());
   if (qactive_misses)
-    fail(format("%s: qactive low in %llu cycles with a transfer outstanding", name, (unsigned long long)qactive_misses));
+    fail(
+        format("%s: qactive low in %llu cycles with a transfer outstanding", name, (unsigned long long)qactive_misses));
   if (denies == 0 || idle_accepts == 0) fail(format("%s: the rounds need denies and idle accepts", name));
 }
 
@@ -322,19 +330,29 @@ void test_hunt_row_limit(Env& env) {
   const uint64_t huge_rows = (1ull << 33) + 3;
   const Table huge = env.create_table(740, huge_rows, 8, mk::kFp16, 16, Values::kHashed);
   const Table huge32 = env.create_table(741, huge_rows, 8, mk::kFp32, 32, Values::kHashed);
-  const std::vector<uint64_t> inside = {0,           1,           huge_rows - 1,       huge_rows - 2,
-                                        0xFFFFFFFFull, 1ull << 32,  (1ull << 32) + 1,    1ull << 33,
-                                        (1ull << 33) + 2, 0x1FFFFFFFFull, 0x155555555ull, 0x1AAAAAAAAull};
-  const std::vector<uint64_t> outside = {huge_rows,          huge_rows + 1,        1ull << 34,
-                                         1ull << 47,         kAddressTop - 1,      kAddressTop,
-                                         kAddressTop + 5,    kAddressTop + (1ull << 32) + 1,
-                                         (1ull << 63) + 1,   ~0ull,                (1ull << 40) + 7};
+  const std::vector<uint64_t> inside = {0,
+                                        1,
+                                        huge_rows - 1,
+                                        huge_rows - 2,
+                                        0xFFFFFFFFull,
+                                        1ull << 32,
+                                        (1ull << 32) + 1,
+                                        1ull << 33,
+                                        (1ull << 33) + 2,
+                                        0x1FFFFFFFFull,
+                                        0x155555555ull,
+                                        0x1AAAAAAAAull};
+  const std::vector<uint64_t> outside = {
+      huge_rows,        huge_rows + 1, 1ull << 34,      1ull << 47,
+      kAddressTop - 1,  kAddressTop,   kAddressTop + 5, kAddressTop + (1ull << 32) + 1,
+      (1ull << 63) + 1, ~0ull,         (1ull << 40) + 7};
 
   // zero rule: every mode and output format, the outside indices flagged
   for (uint32_t pooling = 0; pooling < 4; pooling++) {
     Bags bags;
     for (size_t k = 0; k < inside.size(); k += 3)
-      bags.push_back({inside[k], outside[k % outside.size()], inside[(k + 1) % inside.size()], inside[(k + 2) % inside.size()]});
+      bags.push_back(
+          {inside[k], outside[k % outside.size()], inside[(k + 1) % inside.size()], inside[(k + 2) % inside.size()]});
     bags.push_back(outside);
     bags.push_back(inside);
     JobSpec spec = spec_for(huge, bags, pooling, pooling % 3);
@@ -356,7 +374,8 @@ void test_hunt_row_limit(Env& env) {
   const uint32_t clean_seq = submit(env, clean);
 
   // 32-bit indices cannot leave a table of more than 2^32 rows
-  JobSpec narrow = spec_for(huge, {{0xFFFFFFFFull, 0xFFFFFFFEull, 0, 0x80000000ull}, {0x7FFFFFFFull}}, mk::kWeightedSum);
+  JobSpec narrow =
+      spec_for(huge, {{0xFFFFFFFFull, 0xFFFFFFFEull, 0, 0x80000000ull}, {0x7FFFFFFFull}}, mk::kWeightedSum);
   narrow.abort_rule = true;
   const uint32_t narrow_seq = submit(env, narrow);
   finish(env, name);
@@ -408,7 +427,8 @@ void test_hunt_row_limit(Env& env) {
   std::vector<uint32_t> scatter_seqs;
   for (uint32_t pooling : kScatterPoolings) {
     Bags bags;
-    for (size_t k = 0; k < inside.size(); k += 2) bags.push_back({inside[k], inside[(k + 1) % inside.size()], inside[k]});
+    for (size_t k = 0; k < inside.size(); k += 2)
+      bags.push_back({inside[k], inside[(k + 1) % inside.size()], inside[k]});
     bags.push_back({inside[2], outside[2], outside[6], inside[2]});
     JobSpec spec = scatter_spec(huge32, bags, pooling, pooling);
     spec.index64 = true;
@@ -452,11 +472,16 @@ void test_hunt_row_limit(Env& env) {
     uint32_t format;
   };
   const Extent extents[] = {
-      {0x1000, 1ull << 45, 8, mk::kInt4},           {0, (1ull << 45) - 1, 8, mk::kInt4},
-      {0x1000, (1ull << 45) - 1, 8, mk::kInt4},     {0x40, (1ull << 45) + 1, 8, mk::kInt4},
-      {0x2000, (1ull << 48) - 1, 65532, mk::kFp32}, {0x100, 1ull << 32, 65528, mk::kFp16},
-      {0, 1ull << 40, 256, mk::kFp32},              {252, (1ull << 40) - 1, 256, mk::kFp32},
-      {256, (1ull << 40) - 1, 256, mk::kFp32},      {0x80, (1ull << 47) + 3, 16, mk::kInt8},
+      {0x1000, 1ull << 45, 8, mk::kInt4},
+      {0, (1ull << 45) - 1, 8, mk::kInt4},
+      {0x1000, (1ull << 45) - 1, 8, mk::kInt4},
+      {0x40, (1ull << 45) + 1, 8, mk::kInt4},
+      {0x2000, (1ull << 48) - 1, 65532, mk::kFp32},
+      {0x100, 1ull << 32, 65528, mk::kFp16},
+      {0, 1ull << 40, 256, mk::kFp32},
+      {252, (1ull << 40) - 1, 256, mk::kFp32},
+      {256, (1ull << 40) - 1, 256, mk::kFp32},
+      {0x80, (1ull << 47) + 3, 16, mk::kInt8},
   };
   uint32_t extent_index = 800;
   for (const Extent& extent : extents) {
@@ -622,8 +647,9 @@ void test_hunt_register_noise(Env& env) {
         break;
       case 3: {
         // ring registers are locked while the ring is enabled
-        const uint32_t address = std::vector<uint32_t>{reg::kSqBaseLo, reg::kSqBaseHi, reg::kSqSize, reg::kCqBaseLo,
-                                                       reg::kCqBaseHi, reg::kCqSize}[env.h.rng.range(0, 5)];
+        const uint32_t address =
+            std::vector<uint32_t>{reg::kSqBaseLo, reg::kSqBaseHi, reg::kSqSize,
+                                  reg::kCqBaseLo, reg::kCqBaseHi, reg::kCqSize}[env.h.rng.range(0, 5)];
         const uint32_t before = env.read(address);
         env.write(address, before ^ 0x40u ^ (address == reg::kSqSize || address == reg::kCqSize ? 3u : 0u), true);
         if (env.read(address) != before) fail(format("%s: refused write changed register 0x%04x", name, address));
@@ -660,23 +686,28 @@ void test_hunt_register_noise(Env& env) {
         const uint32_t expected = ((before & ~bytes) | (value & bytes)) & table_masks[word];
         const uint32_t seen = env.read(address);
         if (seen != expected)
-          fail(format("%s: table %u word %u held 0x%08x, written 0x%08x with strobes 0x%x, reads 0x%08x, expected "
-                      "0x%08x", name, index, word, before, value, strobe, seen, expected));
+          fail(
+              format("%s: table %u word %u held 0x%08x, written 0x%08x with strobes 0x%x, reads 0x%08x, expected "
+                     "0x%08x",
+                     name, index, word, before, value, strobe, seen, expected));
         break;
       }
       case 8: {
         const uint32_t enable = env.read(reg::kIrqEnable);
-        env.h.apb_write(reg::kIrqEnable, static_cast<uint32_t>(env.h.rng.next()), static_cast<uint32_t>(env.h.rng.range(0, 15)));
+        env.h.apb_write(reg::kIrqEnable, static_cast<uint32_t>(env.h.rng.next()),
+                        static_cast<uint32_t>(env.h.rng.range(0, 15)));
         env.write(reg::kIrqEnable, enable);
         break;
       }
       case 9: {
         // unmapped addresses and read-only registers answer with pslverr
-        const uint32_t unmapped = std::vector<uint32_t>{0x000C, 0x0024, 0x0044, 0x005C, 0x008C, 0x00CC, 0x00DC, 0x7FFC}[env.h.rng.range(0, 7)];
-        if (!env.h.apb_read(unmapped).error) fail(format("%s: read of unmapped 0x%04x without pslverr", name, unmapped));
-        const uint32_t read_only = std::vector<uint32_t>{reg::kId, reg::kStatus, reg::kSqHead, reg::kCqTail,
-                                                         reg::kAbortStatus, reg::kCacheStatus, reg::kPowerStatus,
-                                                         reg::kCountBytes}[env.h.rng.range(0, 7)];
+        const uint32_t unmapped = std::vector<uint32_t>{
+            0x000C, 0x0024, 0x0044, 0x005C, 0x008C, 0x00CC, 0x00DC, 0x7FFC}[env.h.rng.range(0, 7)];
+        if (!env.h.apb_read(unmapped).error)
+          fail(format("%s: read of unmapped 0x%04x without pslverr", name, unmapped));
+        const uint32_t read_only = std::vector<uint32_t>{reg::kId,          reg::kStatus,      reg::kSqHead,
+                                                         reg::kCqTail,      reg::kAbortStatus, reg::kCacheStatus,
+                                                         reg::kPowerStatus, reg::kCountBytes}[env.h.rng.range(0, 7)];
         env.write(read_only, 0xFFFFFFFFu, true);
         refused++;
         break;
@@ -767,7 +798,8 @@ void test_hunt_split_errors(Env& env) {
   for (const Table& table : gathers) {
     const std::vector<uint64_t> rows = split_rows(table);
     for (int k = 0; k < 3 && !rows.empty(); k++)
-      add_read_error(env, split_byte(env, table, rows[env.h.rng.range(0, rows.size() - 1)]), env.h.rng.chance(50) ? 2 : 3);
+      add_read_error(env, split_byte(env, table, rows[env.h.rng.range(0, rows.size() - 1)]),
+                     env.h.rng.chance(50) ? 2 : 3);
   }
   std::vector<std::vector<uint64_t>> write_failing(scatters.size());
   for (size_t t = 0; t < scatters.size(); t++) {
@@ -787,8 +819,9 @@ void test_hunt_split_errors(Env& env) {
   for (uint32_t round = 0; round < rounds; round++) {
     for (uint32_t j = static_cast<uint32_t>(env.h.rng.range(1, 3)); j > 0; j--) {
       const Table& table = gathers[env.h.rng.range(0, gathers.size() - 1)];
-      JobSpec spec = spec_for(table, env.random_bags(static_cast<uint32_t>(env.h.rng.range(4, 12)), 0, 6, table.rows(), 3),
-                              static_cast<uint32_t>(env.h.rng.range(0, 3)), static_cast<uint32_t>(env.h.rng.range(0, 2)));
+      JobSpec spec =
+          spec_for(table, env.random_bags(static_cast<uint32_t>(env.h.rng.range(4, 12)), 0, 6, table.rows(), 3),
+                   static_cast<uint32_t>(env.h.rng.range(0, 3)), static_cast<uint32_t>(env.h.rng.range(0, 2)));
       spec.abort_rule = env.h.rng.chance(30);
       spec.index64 = env.h.rng.chance(30);
       env.post(env.build_job(spec));
@@ -821,9 +854,12 @@ void test_hunt_split_errors(Env& env) {
     env.ring();
     if (env.h.rng.chance(35)) {
       const uint64_t begin = env.h.cycle;
-      env.h.run_until([&] {
-        return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 || env.h.cycle - begin > 20000;
-      }, 40000, "row writes before the abort");
+      env.h.run_until(
+          [&] {
+            return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 ||
+                   env.h.cycle - begin > 20000;
+          },
+          40000, "row writes before the abort");
       env.h.run(env.h.rng.range(0, 40));
       aborts += env.abort_job(seq).outcome == reg::kAbortTaken;
     }
@@ -885,9 +921,12 @@ void test_hunt_reset_random(Env& env) {
       where = "row writes in flight";
       env.ring();
       const uint64_t begin = env.h.cycle;
-      env.h.run_until([&] {
-        return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 || env.h.cycle - begin > 20000;
-      }, 40000, "row writes");
+      env.h.run_until(
+          [&] {
+            return env.h.row_write[0].outstanding() + env.h.row_write[1].outstanding() > 0 ||
+                   env.h.cycle - begin > 20000;
+          },
+          40000, "row writes");
     } else if (point == 2) {
       where = "stopped";
       finish(env, name);
@@ -896,7 +935,8 @@ void test_hunt_reset_random(Env& env) {
     } else if (point == 3) {
       where = "an abort draining";
       env.ring();
-      env.h.run_until([&] { return rows_in_flight(env) >= 4 || env.record_count() == env.posted(); }, 40000, "row reads");
+      env.h.run_until([&] { return rows_in_flight(env) >= 4 || env.record_count() == env.posted(); }, 40000,
+                      "row reads");
       env.abort_queue();
       env.h.run(env.h.rng.range(0, 30));
     } else {
@@ -910,8 +950,8 @@ void test_hunt_reset_random(Env& env) {
     env.h.assert_reset();
     env.h.run(env.h.rng.range(1, 12));
     first_access_after_reset(env);
-    const uint32_t counters[] = {reg::kCountBytes,    reg::kCountHits,        reg::kCountCoalesced,
-                                 reg::kCountStalls,   reg::kCountRowsWritten};
+    const uint32_t counters[] = {reg::kCountBytes, reg::kCountHits, reg::kCountCoalesced, reg::kCountStalls,
+                                 reg::kCountRowsWritten};
     for (uint32_t address : counters)
       if (env.read_counter(address) != 0) fail(format("%s: counter 0x%04x not zero after reset", name, address));
     env.h.row[0].clear_statistics();
@@ -957,8 +997,7 @@ void test_hunt_abort_output(Env& env) {
   uint32_t taken = 0;
   for (uint32_t round = 0; round < rounds; round++) {
     const uint64_t before = output_addresses;
-    const uint32_t seq = submit(env, spec_for(table, env.random_bags(30, 1, 2, table.rows()), mk::kSum,
-                                              round % 3));
+    const uint32_t seq = submit(env, spec_for(table, env.random_bags(30, 1, 2, table.rows()), mk::kSum, round % 3));
     const uint64_t wanted = env.h.rng.range(1, 20);
     env.h.run_until([&] { return output_addresses - before >= wanted || env.record_count() > seq; }, 100000,
                     "output writes");
@@ -982,7 +1021,8 @@ void test_hunt_held_abort_ring(Env& env) {
   for (uint32_t round = 0; round < rounds; round++) {
     const uint32_t failing = static_cast<uint32_t>(env.h.rng.range(0, 3));
     const uint32_t jobs = 12;
-    for (uint32_t j = 0; j < jobs; j++) env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
+    for (uint32_t j = 0; j < jobs; j++)
+      env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
     mk::ErrorRange range;
     range.base = env.sq_base() + 64ull * failing + 8 * env.h.rng.range(0, 7);
     range.size = 4;
@@ -1002,8 +1042,7 @@ void test_hunt_held_abort_ring(Env& env) {
     env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusHalted) != 0; }, 100000, "HALTED");
     env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusBusy) == 0; }, 200000, "BUSY to fall");
     const uint32_t before = env.read(reg::kAbortStatus);
-    if (((before >> 4) & 7) != held)
-      fail(format("%s: ABORT_STATUS 0x%08x with %u aborts held", name, before, held));
+    if (((before >> 4) & 7) != held) fail(format("%s: ABORT_STATUS 0x%08x with %u aborts held", name, before, held));
     if (held == 4 && !(env.read(reg::kStatus) & reg::kStatusHeldFull))
       fail(format("%s: HELD_FULL clear with four aborts held", name));
     env.drain_log();
@@ -1020,7 +1059,8 @@ void test_hunt_held_abort_ring(Env& env) {
     printf("%s: round %u: descriptor %u failed, %u aborts held\n", name, round, failing, held);
     if (held == 0) fail(format("%s: no abort was held", name));
 
-    for (uint32_t j = 0; j < jobs; j++) env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
+    for (uint32_t j = 0; j < jobs; j++)
+      env.post(env.build_job(spec_for(table, env.random_bags(10, 1, 8, table.rows()))));
     env.ring();
     run_and_check(env);
     for (uint32_t seq = 0; seq < jobs; seq++) expect_status(env, seq, mk::kStatusOk);
