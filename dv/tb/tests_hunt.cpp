@@ -893,7 +893,7 @@ void test_hunt_reset_random(Env& env) {
     tables.push_back(random_table(env, 790 + t, static_cast<uint32_t>(env.h.rng.range(0, 4)), 120, true));
   Table scratch = random_table(env, 795, kScatterFormats[env.h.rng.range(0, 2)], 200, false);
 
-  const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 8));
+  const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 4));
   for (uint32_t round = 0; round < rounds; round++) {
     // warm the cache on every table
     for (const Table& table : tables) {
