@@ -1069,6 +1069,81 @@ void test_hunt_held_abort_ring(Env& env) {
   }
 }
 
+// A queue abort with every job slot held by a job whose rows answer late and two descriptors fetched
+// beyond them: the fetched jobs end ABORTED with their tags, every descriptor behind them ends ABORTED
+// with tag 0 and is never read, and jobs rung after the abort run normally.
+void test_hunt_queue_abort_unfetched(Env& env) {
+  const char* name = "hunt_queue_abort_unfetched";
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, false, 5, 5);
+  const Table table = env.create_table(820, 400, 32, mk::kFp32);
+  // descriptor slots that must not be read until the records of the aborted jobs are out
+  std::set<uint64_t> skipped;
+  const auto read_hook = env.h.control_read.on_request;
+  env.h.control_read.on_request = [&](const ReadBurst& burst, uint64_t cycle) {
+    read_hook(burst, cycle);
+    if (skipped.count(burst.address & ~63ull))
+      fail(format("%s: descriptor at 0x%llx read after a queue abort skipped it", name,
+                  (unsigned long long)burst.address));
+  };
+  const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 4));
+  for (uint32_t round = 0; round < rounds; round++) {
+    delay_rows(env, table, 0, table.rows(), 3000);
+    const uint32_t first = env.posted();
+    const uint32_t jobs = static_cast<uint32_t>(env.h.rng.range(8, 14));
+    std::vector<mk::JobDescriptor> descriptors;
+    for (uint32_t j = 0; j < jobs; j++) {
+      JobSpec spec = spec_for(table, env.random_bags(static_cast<uint32_t>(env.h.rng.range(1, 6)), 1, 6, table.rows()),
+                              static_cast<uint32_t>(env.h.rng.range(0, 3)));
+      spec.index64 = env.h.rng.chance(50);
+      descriptors.push_back(env.build_job(spec));
+      env.post(descriptors.back());
+    }
+    env.ring();
+
+    // fetching stops once four slots hold running jobs and two descriptors wait beyond them
+    uint32_t head = 0;
+    uint64_t stable_since = env.h.cycle;
+    env.h.run_until(
+        [&] {
+          if (env.h.apb_busy()) return false;
+          const uint32_t now = env.read(reg::kSqHead);
+          if (now != head) {
+            head = now;
+            stable_since = env.h.cycle;
+          }
+          return env.h.cycle - stable_since > 400;
+        },
+        20000, "fetching to stop");
+    if (head - first != 6)
+      fail(format("%s: %u descriptors fetched with four slots held, expected six", name, head - first));
+    for (uint32_t seq = head; seq < first + jobs; seq++) {
+      const mk::JobDescriptor& d = descriptors[seq - first];
+      skipped.insert(env.sq_base() + 64ull * (seq % env.sq_size()));
+      env.forbid_reads(d.offset_base, (d.bags + 1ull) * d.index_bytes());
+    }
+    env.abort_queue();
+
+    // jobs rung right after the abort run normally
+    clear_delays(env);
+    const uint32_t after = env.posted();
+    for (uint32_t j = 0; j < 3; j++) env.post(env.build_job(spec_for(table, env.random_bags(4, 1, 6, table.rows()))));
+    env.ring();
+    env.wait_records(first + jobs);
+    skipped.clear();
+    run_and_check(env);
+    for (uint32_t seq = first; seq < first + jobs; seq++) {
+      const mk::CompletionRecord& record = env.record(seq);
+      const uint32_t tag = seq < head ? descriptors[seq - first].tag : 0;
+      if (record.code() != mk::kStatusAborted || record.tag != tag || record.bags_written || record.flagged_rows)
+        fail(format("%s: job %u (%s, SQ_HEAD %u at the abort): record %s, expected ABORTED with tag 0x%x", name, seq,
+                    seq < head ? "fetched" : "not fetched", head, record.text().c_str(), tag));
+    }
+    for (uint32_t seq = after; seq < after + 3; seq++) expect_status(env, seq, mk::kStatusOk);
+  }
+  env.h.control_read.on_request = read_hook;
+}
+
 const TestRegistration registrations[] = {
     {"hunt_abort_mix", test_hunt_abort_mix},
     {"hunt_qchannel_traffic", test_hunt_qchannel_traffic},
@@ -1079,6 +1154,7 @@ const TestRegistration registrations[] = {
     {"hunt_reset_random", test_hunt_reset_random},
     {"hunt_abort_output", test_hunt_abort_output},
     {"hunt_held_abort_ring", test_hunt_held_abort_ring},
+    {"hunt_queue_abort_unfetched", test_hunt_queue_abort_unfetched},
 };
 
 }  // namespace
