@@ -79,8 +79,12 @@ module mk_emb_power_chk
     input logic mc_bvalid,
     input logic mc_bready,
 
-    // q-channel
-    input logic qacceptn
+    // q-channel and the activity it waits for
+    input logic qacceptn,
+    input logic jobs_active,
+    input logic posted_waiting,
+    input logic psel,
+    input logic pready
 );
 
   localparam int unsigned COUNT_WIDTH = 12;
@@ -228,8 +232,28 @@ module mk_emb_power_chk
   port1_clock_on_write_response :
   assert property (@(posedge clk) disable iff (!rst_n) row_bvalid[1] |-> unit_enable[UNIT_PORT1]);
 
-  stopped_without_row_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> row_writes_due == '0);
+  // Stopped and its acceptance are checked at the pins and the job slots, apart from the power
+  // controller's own quiet term.
+  logic was_running;
+  logic pins_quiet;
+  logic block_quiet;
+
+  always_ff @(posedge clk) was_running <= rst_n;
+
+  assign pins_quiet = row_reads_due == '0 && row_writes_due == '0 && control_reads_due == '0
+      && control_writes_due == '0 && row_arvalid == '0 && row_awvalid == '0 && row_wvalid == '0
+      && !mc_arvalid && !mc_awvalid && !mc_wvalid;
+  assign block_quiet = pins_quiet && !jobs_active && !posted_waiting;
+
+  stopped_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> block_quiet && !pready);
+
+  accepted_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qacceptn
+  ) && was_running |-> $past(
+      block_quiet && !psel
+  ));
 
   // idle units are gated at the reset value of CLOCK_GATING
   for (genvar unit = 0; unit < POWER_UNITS; unit++) begin : g_cover
@@ -270,7 +294,8 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
                      events_writer.index_error, events_writer.read_error,
                      events_writer.write_error, events_writer.stream_done,
                      events_writer.offset_error, events_writer.array_error,
-                     events_port0.port_done, events_port1.port_done}),
+                     events_streamer.port_done, events_port0.port_done,
+                     events_port1.port_done, events_writer.port_done}),
     .engine_pulses(ring.job_completed || ring.job_failed || ring.queue_halted),
     .engine_log_valid(log_engine.valid),
     .table_request_valid(table_port.request_valid),
@@ -280,9 +305,12 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .completion_wvalid(completion_write.wvalid),
     .array_rvalid(array_read.rvalid),
     .streamer_outstanding(streamer_outstanding),
-    .streamer_events(|{events_streamer.bags_sent, events_streamer.stream_done,
+    .streamer_events(|{events_streamer.bags_sent, events_streamer.bags_discarded,
+                       events_streamer.bags_written, events_streamer.rows_flagged,
+                       events_streamer.index_error, events_streamer.read_error,
+                       events_streamer.write_error, events_streamer.stream_done,
                        events_streamer.offset_error, events_streamer.array_error,
-                       events_streamer.index_error}),
+                       events_streamer.port_done}),
     .streamer_log_valid(log_streamer.valid),
     .array_arvalid(array_read.arvalid),
     .bags_valid({
@@ -294,10 +322,14 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .row_rready({m1_rready, m0_rready}),
     .row_rlast({m1_rlast, m0_rlast}),
     .port_events({
-      |{events_port1.bags_discarded, events_port1.rows_flagged, events_port1.read_error,
-        events_port1.index_error, events_port1.write_error, events_port1.port_done},
-      |{events_port0.bags_discarded, events_port0.rows_flagged, events_port0.read_error,
-        events_port0.index_error, events_port0.write_error, events_port0.port_done}
+      |{events_port1.bags_sent, events_port1.bags_discarded, events_port1.bags_written,
+        events_port1.rows_flagged, events_port1.index_error, events_port1.read_error,
+        events_port1.write_error, events_port1.stream_done, events_port1.offset_error,
+        events_port1.array_error, events_port1.port_done},
+      |{events_port0.bags_sent, events_port0.bags_discarded, events_port0.bags_written,
+        events_port0.rows_flagged, events_port0.index_error, events_port0.read_error,
+        events_port0.write_error, events_port0.stream_done, events_port0.offset_error,
+        events_port0.array_error, events_port0.port_done}
     }),
     .port_log_valid({log_port1.valid, log_port0.valid}),
     .port_counters({
@@ -323,7 +355,12 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .way_change(cache_control.way_change_busy),
     .output_bvalid(output_write.bvalid),
     .writer_outstanding(writer_outstanding),
-    .writer_events(|{events_writer.bags_written, events_writer.write_error}),
+    .writer_events(|{events_writer.bags_sent, events_writer.bags_discarded,
+                     events_writer.bags_written, events_writer.rows_flagged,
+                     events_writer.index_error, events_writer.read_error,
+                     events_writer.write_error, events_writer.stream_done,
+                     events_writer.offset_error, events_writer.array_error,
+                     events_writer.port_done}),
     .writer_log_valid(log_writer.valid),
     .output_awvalid(output_write.awvalid),
     .output_wvalid(output_write.wvalid),
@@ -337,5 +374,9 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .mc_wvalid(mc_wvalid),
     .mc_bvalid(mc_bvalid),
     .mc_bready(mc_bready),
-    .qacceptn(qacceptn)
+    .qacceptn(qacceptn),
+    .jobs_active(jobs.active != '0),
+    .posted_waiting(ring.enable && ring.submit_tail != ring.submit_head),
+    .psel(psel),
+    .pready(pready)
 );
