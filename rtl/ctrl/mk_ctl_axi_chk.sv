@@ -9,25 +9,27 @@ module mk_ctl_axi_chk
     input logic rst_n,
 
     // manager side
-    input logic           arvalid,
-    input logic           arready,
-    input axi_id_t        arid,
-    input address_t       araddr,
-    input logic     [7:0] arlen,
-    input logic           rvalid,
-    input logic           rready,
-    input axi_id_t        rid,
-    input logic           awvalid,
-    input logic           awready,
-    input axi_id_t        awid,
-    input address_t       awaddr,
-    input logic     [7:0] awlen,
-    input logic           wvalid,
-    input logic           wready,
-    input logic           wlast,
-    input logic           bvalid,
-    input logic           bready,
-    input axi_id_t        bid,
+    input logic                          arvalid,
+    input logic                          arready,
+    input axi_id_t                       arid,
+    input address_t                      araddr,
+    input logic     [               7:0] arlen,
+    input logic                          rvalid,
+    input logic                          rready,
+    input axi_id_t                       rid,
+    input logic                          awvalid,
+    input logic                          awready,
+    input axi_id_t                       awid,
+    input address_t                      awaddr,
+    input logic     [               7:0] awlen,
+    input logic                          wvalid,
+    input logic                          wready,
+    input logic     [CTL_DATA_WIDTH-1:0] wdata,
+    input logic     [CTL_BEAT_BYTES-1:0] wstrb,
+    input logic                          wlast,
+    input logic                          bvalid,
+    input logic                          bready,
+    input axi_id_t                       bid,
 
     // slice heads
     input logic    r_head_valid,
@@ -66,16 +68,9 @@ module mk_ctl_axi_chk
     input logic                         aw_grant
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   // manager handshakes
   read_address_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
       arid
   ) && $stable(
       araddr
@@ -84,8 +79,7 @@ module mk_ctl_axi_chk
   ));
 
   write_address_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
       awid
   ) && $stable(
       awaddr
@@ -94,85 +88,87 @@ module mk_ctl_axi_chk
   ));
 
   write_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
       wlast
   ));
 
+  // the outputs are gated by rst_n itself, so this holds from the first edge
   idle_in_reset :
-  assert property (@(posedge clk) disable iff (!armed)
-      !rst_n |-> !arvalid && !rready && !awvalid && !wvalid && !bready);
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !rready && !awvalid && !wvalid && !bready);
 
   // arbitration
   one_read_grant :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(descriptor_arvalid && descriptor_arready && array_arvalid && array_arready));
 
   one_write_grant :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(completion_awvalid && completion_awready && output_awvalid && output_awready));
 
   read_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       descriptor_arvalid && array_arvalid && array_arready |=>
       !(descriptor_arvalid && array_arvalid && array_arready));
 
   write_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       completion_awvalid && output_awvalid && output_awready |=>
       !(completion_awvalid && output_awvalid && output_awready));
 
   // routing by id
   read_data_routed :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       r_head_valid |-> (r_head_id == CTL_ID_DESCRIPTOR ? descriptor_rvalid && !array_rvalid :
       array_rvalid && !descriptor_rvalid));
 
   read_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !r_head_valid |-> !descriptor_rvalid && !array_rvalid);
 
   read_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rvalid |-> rid == CTL_ID_DESCRIPTOR || rid == CTL_ID_OFFSET || rid == CTL_ID_INDEX ||
       rid == CTL_ID_WEIGHT);
 
   write_response_routed :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       b_head_valid |-> (b_head_id == CTL_ID_COMPLETION ? completion_bvalid && !output_bvalid :
       output_bvalid && !completion_bvalid));
 
   write_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !b_head_valid |-> !completion_bvalid && !output_bvalid);
 
   write_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       bvalid |-> bid == CTL_ID_COMPLETION || bid == CTL_ID_OUTPUT);
 
   // write data locked to the burst at the head of the order
   write_data_owned :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       w_accept |-> order_count != '0 && (w_from_output ? output_wvalid : completion_wvalid));
 
   write_data_locked :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(completion_wready && output_wready) &&
       (!completion_wready || !w_from_output) && (!output_wready || w_from_output));
 
   write_burst_holds_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      w_accept && !w_last |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) w_accept && !w_last |=> $stable(
       w_from_output
   ));
 
   // open transactions
   reads_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (!read_answered || reads_open != '0 || ar_grant) && (!ar_grant || ~&reads_open));
 
   writes_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (!write_answered || writes_open != '0 || aw_grant) && (!aw_grant || ~&writes_open));
 
 endmodule
@@ -198,6 +194,8 @@ bind mk_ctl_axi mk_ctl_axi_chk #(
     .awlen(ctl_write.awlen),
     .wvalid(ctl_write.wvalid),
     .wready(ctl_write.wready),
+    .wdata(ctl_write.wdata),
+    .wstrb(ctl_write.wstrb),
     .wlast(ctl_write.wlast),
     .bvalid(ctl_write.bvalid),
     .bready(ctl_write.bready),
