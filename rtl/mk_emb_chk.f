@@ -6,6 +6,7 @@ rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv
 rtl/ctrl/mk_out_writer_chk.sv
+rtl/ctrl/mk_out_writer_axi_chk.sv
 rtl/ctrl/mk_job_engine_chk.sv
 rtl/ctrl/mk_job_engine_completion_chk.sv
 rtl/ctrl/mk_power_ctrl_chk.sv

@@ -20,3 +20,4 @@ rtl/ctrl/mk_out_writer.sv
 rtl/lib/mk_fifo_chk.sv
 rtl/lib/mk_ram_1r1w_chk.sv
 rtl/ctrl/mk_out_writer_chk.sv
+rtl/ctrl/mk_out_writer_axi_chk.sv
