@@ -49,6 +49,7 @@ module mk_row_writer_chk
 );
 
   localparam int unsigned BURSTS = 64;
+  localparam int unsigned PAGE_BEATS = 4096 / ROW_BEAT_BYTES;
   localparam int unsigned BURST_WIDTH = $clog2(BURSTS);
 
   typedef logic [BURST_WIDTH:0] burst_pointer_t;
@@ -71,9 +72,13 @@ module mk_row_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       awvalid |-> awsize == 3'd6 && awburst == AXI_BURST_INCR && awaddr[5:0] == '0);
 
+  // last beat within the first beat's 4 kb page, summed wide enough not to wrap
   burst_within_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> 7'(awaddr[11:6]) + 7'(awlen) < 7'd64);
+      awvalid |-> 32'(awaddr[11:6]) + 32'(awlen) < 32'(PAGE_BEATS));
+
+  burst_length_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awlen < 8'(PAGE_BEATS));
 
   response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> id_busy[bid]);
