@@ -63,13 +63,6 @@ module mk_row_cache_chk #(
   localparam int unsigned FILL_COUNT_WIDTH = $clog2(FILL_DEPTH + 2);
   localparam int unsigned LINE_COUNT_WIDTH = $clog2(SETS * WAYS + 1);
 
-  // the first edge samples state from before reset
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   // shadow of every line, kept from the reservations, fills and clears
   logic [SETS-1:0][WAYS-1:0] shadow_valid;
   logic [SETS-1:0][WAYS-1:0] shadow_pending;
@@ -350,9 +343,9 @@ module mk_row_cache_chk #(
   no_lookup_while_draining :
   assert property (@(posedge clk) disable iff (!rst_n) hold_lookups |-> lookup_ready == '0);
 
+  // the readies are gated by rst_n itself, so this holds from the first edge
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (!armed)
-      !rst_n |-> lookup_ready == '0 && fill_ready == '0);
+  assert property (@(posedge clk) !rst_n |-> lookup_ready == '0 && fill_ready == '0);
 
 endmodule
 

@@ -70,17 +70,9 @@ module mk_index_streamer_chk
     input logic busy
 );
 
-  // the first edge samples state from before reset
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   // read address channel
   read_address_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
       araddr
   ) && $stable(
       arid
@@ -89,36 +81,36 @@ module mk_index_streamer_chk
   ));
 
   read_burst_legal :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> arlen <= 8'd15 && arsize == 3'd5 && arburst == AXI_BURST_INCR &&
       araddr[4:0] == 5'd0 && 8'(araddr[11:5]) + 8'(arlen) <= 8'd127);
 
   read_id_legal :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> arid == CTL_ID_OFFSET || arid == CTL_ID_INDEX || arid == CTL_ID_WEIGHT);
 
   read_ready_when_running :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) enabled |-> rready);
+  assert property (@(posedge clk) disable iff (!rst_n) enabled |-> rready);
 
   read_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       array_beat_valid |-> beat_known && in_flight[arrived_slot] != '0);
 
   // bag headers and records
   header0_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       header_valid[0] && !header_ready[0] |=> header_valid[0] && $stable(
       header0
   ));
 
   header1_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       header_valid[1] && !header_ready[1] |=> header_valid[1] && $stable(
       header1
   ));
 
   record0_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       record_valid[0] != 2'b00 && !record_ready[0] |=>
       $stable(
       record_valid[0]
@@ -129,7 +121,7 @@ module mk_index_streamer_chk
   ));
 
   record1_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       record_valid[1] != 2'b00 && !record_ready[1] |=>
       $stable(
       record_valid[1]
@@ -140,64 +132,58 @@ module mk_index_streamer_chk
   ));
 
   record0_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       record_valid[0] != 2'b10 && (record_valid[0] != 2'b11 || !record00.last));
 
   record1_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       record_valid[1] != 2'b10 && (record_valid[1] != 2'b11 || !record10.last));
 
   terminate_ends_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (!record00.terminate || record00.last || record_valid[0] == 2'b00) &&
       (!record01.terminate || record01.last || record_valid[0] != 2'b11) &&
       (!record10.terminate || record10.last || record_valid[1] == 2'b00) &&
       (!record11.terminate || record11.last || record_valid[1] != 2'b11));
 
   header_of_active_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (!header_valid[0] || active[header0.slot]) && (!header_valid[1] || active[header1.slot]));
 
   // job order and accounting
   start_of_active_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && start_ready |-> active[start_slot]);
 
   one_retire_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
-      retired
-  ) && $onehot0(
-      stream_done
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retired) && $onehot0(stream_done));
 
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot
     retire_without_reads :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        retired[slot] |-> in_flight[slot] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) retired[slot] |-> in_flight[slot] == '0);
 
     reads_counted :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         grant && granted_slot == slot_t'(slot) |-> ~&in_flight[slot]);
   end
 
   read_returns_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      burst_end |-> in_flight[arrived_slot] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_end |-> in_flight[arrived_slot] != '0);
 
   no_read_for_stopped_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) grant |-> !stop[granted_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !stop[granted_slot]);
 
   records_from_own_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (index_pop == 2'd0 || index_head_slot == current_slot) &&
       (weight_pop == 2'd0 || weight_head_slot == current_slot));
 
   counts_from_own_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       count_pop |-> count_head_slot == sequence_slot);
 
   activity :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) outstanding |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> busy);
 
   // scatter-add streams
   bag_header_t   header[2];
@@ -279,13 +265,13 @@ module mk_index_streamer_chk
 
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_scatter_slot
     stream_end_at_retire :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         retired[slot] && scatter[slot] |-> stream_ended[slot] == 2'b11);
   end
 
   // once the scatter-add path is idle, every header has had its last and every row has gone
   bags_closed_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       scatter_idle |-> open_bags[0] == '0 && open_bags[1] == '0 &&
       expected_rows[0].size() == 0 && expected_rows[1].size() == 0);
 
@@ -303,51 +289,51 @@ module mk_index_streamer_chk
 
   for (genvar port = 0; port < 2; port++) begin : g_scatter_port
     paths_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         !(gather_active[port] && (scatter_header_valid[port] ||
                                   scatter_record_valid[port] != 2'b00)));
 
     scatter_header_of_scatter_job :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] |-> scatter[header[port].slot] &&
         (header[port].stream_end || header[port].count != '0));
 
     bag_numbers_rise :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] && header_ready[port] && !header[port].stream_end &&
         numbered[port] |-> header[port].number > last_number[port]);
 
     // a record needs its bag header no later than itself, and each header gets one last
     record_after_header :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_record_valid[port] != 2'b00 && record_ready[port] |->
         open_bags[port] != '0 || (scatter_header_valid[port] && header_ready[port]));
 
     // each open bag has a record in the port queue or the record register
     open_bags_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) open_bags[port] <= 3'd5);
+    assert property (@(posedge clk) disable iff (!rst_n) open_bags[port] <= 3'd5);
 
     scatter_record_port :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) &port_matches[port]);
+    assert property (@(posedge clk) disable iff (!rst_n) &port_matches[port]);
 
     scatter_records_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         !(scatter_record_valid[port][0] && record[port][0].out_of_range) &&
         !(scatter_record_valid[port][1] && record[port][1].out_of_range));
 
     stream_end_once :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] && header[port].stream_end |->
         !stream_ended[header[port].slot][port]);
 
     // the terminate record follows every bag of the job, and no bag follows the stream end
     terminate_after_stream_end :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_record_valid[port] != 2'b00 && record_ready[port] && record[port][0].terminate |->
         ending[port] && open_bags[port] == 3'd1 && scatter_record_valid[port] == 2'b01);
 
     no_bag_after_stream_end :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] && header_ready[port] |-> !ending[port]);
   end
 

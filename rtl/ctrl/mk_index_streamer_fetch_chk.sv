@@ -22,39 +22,32 @@ module mk_index_streamer_fetch_chk #(
     input logic                         job_valid
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   request_fits :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       request_valid |-> request_length <= 8'd15 && 32'(request_length) < 32'(credits));
 
   bursts_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      push |-> 32'(burst_count) < BURSTS || pop);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(burst_count) < BURSTS || pop);
 
   beat_of_known_burst :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) beat_valid |-> burst_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> burst_count != '0);
 
   last_beat_where_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> beat_last == (beat_index == head_last_beat));
 
   beat_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> {1'b0, beat_first} < beat_end && beat_end <= 4'd8);
 
   done_with_a_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) job_done |-> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> job_valid);
 
   request_with_a_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) request_valid |-> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> job_valid);
 
   granted_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       request_ready && request_valid |-> !job_done);
 
 endmodule

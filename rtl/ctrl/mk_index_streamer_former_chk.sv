@@ -22,48 +22,39 @@ module mk_index_streamer_former_chk
     input logic        [          1:0] load
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   no_header_of_stopped_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) header_load |-> !stop[job_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) header_load |-> !stop[job_slot]);
 
   one_open_bag_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      !(header_accept[0] && header_accept[1]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(header_accept[0] && header_accept[1]));
 
   // ports get bags with rows, the output writer the empty ones
   port_bags_have_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (!header_valid[0] || header0_count != '0) && (!header_valid[1] || header1_count != '0));
 
   empty_bags_to_writer :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      empty_valid |-> empty_header.count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) empty_valid |-> empty_header.count == '0);
 
   empty_header_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       empty_valid && !empty_ready |=> empty_valid && $stable(
       empty_header
   ));
 
   open_bags_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       bag_count <= 2'd2 && (!push || finished || bag_count < 2'd2));
 
   finish_of_open_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       finished |-> bag_count != '0 && load != 2'b00);
 
   counts_available :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_pop |-> count_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) count_pop |-> count_valid);
 
   open_bags_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      bag_count != '0 |-> remaining != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) bag_count != '0 |-> remaining != '0);
 
 endmodule
 

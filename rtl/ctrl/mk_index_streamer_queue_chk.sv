@@ -25,47 +25,39 @@ module mk_index_streamer_queue_chk #(
     input logic [                 1:0] head_count
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   // space accounting
   credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      32'(credits) + 32'(ram_count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) + 32'(ram_count) <= DEPTH);
 
   reserve_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid |-> reserve_beats != '0 && 32'(reserve_beats) <= 32'(credits));
 
   release_of_reserved_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> 32'(credits) + 32'(ram_count) < DEPTH);
 
   store_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      write_valid |-> 32'(ram_count) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> 32'(ram_count) < DEPTH);
 
   write_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> {1'b0, write_first} < write_end &&
       write_end <= (WIDE && write_wide ? 4'd4 : 4'd8));
 
   read_of_stored_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) read_issue |-> ram_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> ram_count != '0);
 
   // entry fifo
   fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       32'(fifo_count) + 32'(write_count) <= FIFO_DEPTH + 32'(total_pop));
 
   fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) 32'(total_pop) <= 32'(fifo_count));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(total_pop) <= 32'(fifo_count));
 
   pop_of_offered_entries :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) pop <= head_count);
+  assert property (@(posedge clk) disable iff (!rst_n) pop <= head_count);
 
 endmodule
 

@@ -24,12 +24,6 @@ module mk_index_streamer_range_chk
     input logic       [         63:0]       range_index
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   logic active;
   logic [1:0] taken_flags;
   int unsigned flagged_total;
@@ -46,62 +40,59 @@ module mk_index_streamer_range_chk
 
   // queue pops
   entries_available :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       take <= index_count && weight_pop <= weight_count);
 
   weights_with_indices :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      weight_pop == (weighted ? take : 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) weight_pop == (weighted ? take : 2'd0));
 
   takes_within_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       take != '0 |-> active && !stop && bag_count_t'(take) <= remaining);
 
   // an index at the head moves unless its report waits for the log
   takes_when_possible :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       active && !stop && index_count != '0 && (!weighted || weight_count != '0) &&
       (log_free || !index_flag[0]) |-> take != '0 || finished);
 
   // flags and log entries
   every_taken_flag_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) flagged == taken_flags);
+  assert property (@(posedge clk) disable iff (!rst_n) flagged == taken_flags);
 
   one_flag_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) flagged != 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n) flagged != 2'b11);
 
   no_flag_under_abort :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) range_abort |-> flagged == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) range_abort |-> flagged == '0);
 
   flags_counted_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      flagged_total == 32'(flagged != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) flagged_total == 32'(flagged != '0));
 
   report_with_log_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      range_valid |-> log_free && active && !stop);
+  assert property (@(posedge clk) disable iff (!rst_n) range_valid |-> log_free && active && !stop);
 
   report_of_each_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       (range_valid && !range_stop) == (flagged != '0));
 
   first_flagged_index_reported :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       range_valid |-> index_flag != '0 &&
       range_index == (index_flag[0] ? index_entry[0] : index_entry[1]));
 
   // bag ends
   stop_under_abort_rule :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       range_stop |-> range_valid && range_abort && finished &&
       take == (index_flag[0] ? 2'd0 : 2'd1));
 
   stop_ends_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       active && stop |-> finished && take == '0 && !range_valid);
 
   finish_at_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       finished |-> active && (stop || range_stop || bag_count_t'(take) == remaining));
 
 endmodule

@@ -30,53 +30,46 @@ module mk_index_streamer_scatter_chk #(
     input logic [                  1:0]                         header_accept
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
   // bag queue and divider
   bag_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       32'(bag_used) <= BAG_DEPTH && (!bag_push || bag_pop || 32'(bag_used) < BAG_DEPTH));
 
   bag_leaves_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       bag_pop |-> bag_used != '0 && bag_ready[bag_read]);
 
   reciprocal_for_waiting_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n)
       divide_valid[DIVIDE_LATENCY] |-> !bag_ready[divided_entry]);
 
   job_done_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      job_done |-> loaded && ended && !bag_push);
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> loaded && ended && !bag_push);
 
   // index intake
   counts_available :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_pop |-> count_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) count_pop |-> count_valid);
 
   group_stage_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) stage_load |-> stage_free);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_load |-> stage_free);
 
   for (genvar port = 0; port < 2; port++) begin : g_port
     port_queue_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         32'(queue_used[port]) <= RECORD_DEPTH && 32'(queue_pop[port]) <= 32'(queue_used[port]));
 
     // a bag that ends without a new record for a port marks the record held there
     held_record_at_bag_end :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         stage_consume && stage_bag_end && seen[port] && incoming[port] == '0 |->
         queue_used[port] != '0);
 
     header_before_first_record :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         first_popped[port] |-> headers_ahead[port] != '0 || header_accept[port]);
 
     headers_ahead_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    assert property (@(posedge clk) disable iff (!rst_n)
         32'(headers_ahead[port]) <= RECORD_DEPTH + 1);
   end
 

@@ -3,23 +3,15 @@ module mk_clock_gate_chk (
     input logic gated_clk
 );
 
-  // the first edge settles state from before reset
-  logic armed;
-  logic clk_before;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
-
-  always @(clk) clk_before <= clk;
-
-  // immediate checks because the property is about the clocks themselves
+  // Immediate checks because the property is about the clocks themselves. $sampled gives each
+  // level from before this time step. A fall is checked only from a level held before it, so the
+  // settling of the initial values is no edge and no flag set at time zero is needed.
   always @(posedge gated_clk) begin
-    if (armed) rise_with_clk : assert (clk && !clk_before);
+    rise_with_clk : assert (clk && !$sampled(clk));
   end
 
-  always @(negedge gated_clk) begin
-    if (armed) fall_with_clk : assert (!clk && clk_before);
+  always @(gated_clk) begin
+    if (!gated_clk && $sampled(gated_clk)) fall_with_clk : assert (!clk && $sampled(clk));
   end
 
 endmodule

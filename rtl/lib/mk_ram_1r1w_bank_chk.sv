@@ -8,19 +8,17 @@ module mk_ram_1r1w_bank_chk #(
     input logic [BANKS-1:0] bank_write
 );
 
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
+  // The wrapper has no reset. Every check starts one edge late, so that the first edge, which
+  // samples the users' state from before their reset, is never checked.
+  sequence after_first_edge; 1'b1 ##1 1'b1; endsequence
 
   bank_read_only_on_access :
-  assert property (@(posedge clk) disable iff (!armed) $onehot0(
+  assert property (@(posedge clk) after_first_edge |-> $onehot0(
       bank_read
   ) && (bank_read != '0) == read_enable);
 
   bank_write_only_on_access :
-  assert property (@(posedge clk) disable iff (!armed) $onehot0(
+  assert property (@(posedge clk) after_first_edge |-> $onehot0(
       bank_write
   ) && (bank_write != '0) == write_enable);
 

@@ -11,26 +11,23 @@ module mk_ram_1r1w_chk #(
     input logic [   MASK_WIDTH-1:0] write_mask
 );
 
-  // the first edge samples state from before reset
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
+  // The wrapper has no reset. Every check starts one edge late, so that the first edge, which
+  // samples the users' state from before their reset, is never checked.
+  sequence after_first_edge; 1'b1 ##1 1'b1; endsequence
 
   read_write_collision :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) after_first_edge |->
       !(read_enable && write_enable && read_address == write_address));
 
   read_address_range :
-  assert property (@(posedge clk) disable iff (!armed) read_enable |-> 32'(read_address) < DEPTH);
+  assert property (@(posedge clk) after_first_edge |-> !read_enable || 32'(read_address) < DEPTH);
 
   write_address_range :
-  assert property (@(posedge clk) disable iff (!armed) write_enable |-> 32'(write_address) < DEPTH);
+  assert property (@(posedge clk) after_first_edge |-> !write_enable || 32'(write_address) < DEPTH);
 
   // a write that changes no bit is no access, so it must not enable the macros
   write_with_mask :
-  assert property (@(posedge clk) disable iff (!armed) write_enable |-> write_mask != '0);
+  assert property (@(posedge clk) after_first_edge |-> !write_enable || write_mask != '0);
 
 endmodule
 

@@ -7,15 +7,12 @@ module mk_ram_1rw_chk #(
     input logic [ADDRESS_WIDTH-1:0] address
 );
 
-  // the first edge samples state from before reset
-  logic armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk) armed <= 1'b1;
+  // The wrapper has no reset. Every check starts one edge late, so that the first edge, which
+  // samples the users' state from before their reset, is never checked.
+  sequence after_first_edge; 1'b1 ##1 1'b1; endsequence
 
   address_range :
-  assert property (@(posedge clk) disable iff (!armed) enable |-> 32'(address) < DEPTH);
+  assert property (@(posedge clk) after_first_edge |-> !enable || 32'(address) < DEPTH);
 
 endmodule
 
