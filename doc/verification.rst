@@ -1955,8 +1955,12 @@ idle-power ratio comes from ``make power``, which is outside CI.
      - In every top-level test, with ``CLOCK_GATING`` at its reset value: no
        valid input, no response due (counted at the pins) and no job event
        reaches a unit whose clock enable is low, and a unit whose enable is
-       low drives no valid, event, log entry or counter pulse. Covers each
-       unit clock stopping.
+       low drives no valid, event, log entry or counter pulse. Every field
+       of each unit's job events counts as an event. While ``qacceptn`` is
+       low, nothing is due on any manager (counted at the pins), no AR, AW or
+       W valid is raised, no job holds a slot, no posted descriptor waits and
+       ``pready`` is low. The same holds, with ``psel`` low, in the cycle that
+       decides an acceptance. Covers each unit clock stopping.
    * - ``mk_port_chk``
      - In every top-level test, on the port clock: while the port's busy
        output is low, no gradient buffer tile is enabled for a read or a
@@ -2037,10 +2041,18 @@ idle-power ratio comes from ``make power``, which is outside CI.
        ``mk_out_writer_chk`` asserts in every test that the divider clock
        enable is high exactly while a mean chunk is in the dividers, and that
        a chunk that skips the dividers issues only with no mean chunk ahead.
+       ``mk_out_writer_axi_chk`` asserts that every burst has at most 16
+       beats within one 4 KB page, that ``wlast`` comes exactly at beat
+       ``awlen`` of the oldest addressed burst and no W beat comes before its
+       address, that the writer's count of addressed bursts matches the
+       handshakes, and that every bag taken is counted written or discarded
+       exactly once, in the order taken, before the writer holds nothing.
    * - ``power_ctrl`` (``dv/unit/power_ctrl``)
      - Q-Channel accept and deny after ``qreqn`` falls, ``qactive``, and the
        unit enables with their 16-cycle hold, checked against the
-       specification's rules, with resets in mid-traffic.
+       specification's rules, with resets in mid-traffic. ``mk_power_ctrl_chk``
+       checks every acceptance against the activity inputs themselves, not
+       against the controller's own quiescence term.
 
 Gate level
 ----------
