@@ -3,15 +3,25 @@ module mk_clock_gate_chk (
     input logic gated_clk
 );
 
-  // Immediate checks because the property is about the clocks themselves. $sampled gives each
-  // level from before this time step. A fall is checked only from a level held before it, so the
-  // settling of the initial values is no edge and no flag set at time zero is needed.
+  // The gate has no reset, and clk_before is known only once clk has changed, so this checker
+  // alone keeps a flag set at time zero. $sampled(clk) cannot stand in for clk_before, because
+  // the C++ testbench drives clk before it evaluates, so the sampled level is already the new one.
+  logic armed;
+  logic clk_before;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
+  always @(clk) clk_before <= clk;
+
+  // immediate checks because the property is about the clocks themselves
   always @(posedge gated_clk) begin
-    rise_with_clk : assert (clk && !$sampled(clk));
+    if (armed) rise_with_clk : assert (clk && !clk_before);
   end
 
-  always @(gated_clk) begin
-    if (!gated_clk && $sampled(gated_clk)) fall_with_clk : assert (!clk && $sampled(clk));
+  always @(negedge gated_clk) begin
+    if (armed) fall_with_clk : assert (!clk && clk_before);
   end
 
 endmodule
