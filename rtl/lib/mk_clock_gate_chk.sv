@@ -3,7 +3,9 @@ module mk_clock_gate_chk (
     input logic gated_clk
 );
 
-  // the first edge settles state from before reset
+  // The gate has no reset, and clk_before is known only once clk has changed, so this checker
+  // alone keeps a flag set at time zero. $sampled(clk) cannot stand in for clk_before, because
+  // the C++ testbench drives clk before it evaluates, so the sampled level is already the new one.
   logic armed;
   logic clk_before;
 
