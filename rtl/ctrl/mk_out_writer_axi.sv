@@ -292,6 +292,7 @@ module mk_out_writer_axi
     events.stream_done = '0;
     events.offset_error = '0;
     events.array_error = '0;
+    events.port_done = '0;
     if (response_pop) begin
       if (response_head.marker) begin
         events.bags_discarded[response_head.slot] = 1;
