@@ -156,7 +156,7 @@ module mk_ctl_axi
   assign array_read.rresp = r_head.response;
   assign array_read.rlast = r_head.last;
 
-  // write address, round robin per burst
+  // write address, round robin per burst, an output address only into an empty slice
   logic aw_full;
   logic aw_free;
   logic aw_last_output;
@@ -170,9 +170,9 @@ module mk_ctl_axi
 
   assign aw_free = enabled && !order_full && !aw_full;
   assign aw_choose_output = output_write.awvalid && (!completion_write.awvalid || !aw_last_output);
-  assign aw_grant = aw_free && (completion_write.awvalid || output_write.awvalid);
+  assign aw_grant = aw_free && (aw_choose_output ? !aw_head_valid : completion_write.awvalid);
   assign completion_write.awready = aw_free && !aw_choose_output;
-  assign output_write.awready = aw_free && aw_choose_output;
+  assign output_write.awready = aw_free && aw_choose_output && !aw_head_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) aw_last_output <= 1'b0;
