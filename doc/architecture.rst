@@ -393,9 +393,12 @@ then, so chunks issue one a cycle across bags. It divides for mean with a
 pipelined digit-recurrence divider, rounds to the output format, packs 32-byte
 beats with byte strobes and writes them in bursts that never cross 4 KB. The
 token that writes the spill of an unaligned vector is issued only when the
-vector spills. The address side decides one burst at a time, waiting only
-while an address is not yet accepted, and keeps up to 128 bursts awaiting
-their responses. Each burst's address is held in a 128 x 43-bit RAM, read only
+vector spills. The address side offers the next burst's address straight
+from the current bag and decides the burst when the address is accepted, so an
+offer whose job has just been aborted is withdrawn. The control manager accepts
+an output address only into an empty address slice, so no address of an
+aborted job waits there after the abort. The address side keeps up to 128
+bursts awaiting their responses. Each burst's address is held in a 128 x 43-bit RAM, read only
 to log an error response. The writer counts write responses per bag and
 reports a bag once all its writes are acknowledged. An empty bag is written as
 zeros without an accumulator read, and one of an aborted job is dropped at the

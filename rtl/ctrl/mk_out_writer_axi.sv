@@ -68,7 +68,7 @@ module mk_out_writer_axi
   beats_t beats_left;
   logic dropping;
   logic aw_pending;
-  logic aw_free;
+  logic decide_ready;
   beats_t burst_beats;
   beats_t boundary_beats;
   logic decide;
@@ -127,14 +127,15 @@ module mk_out_writer_axi
     end
   end
 
-  // A burst to issue is decided only while no address waits here, so that an address decided
-  // just before an abort is taken does not queue behind another and go out after the abort. The
-  // next bag loads as the last burst of a bag is decided.
+  // An address is offered from the bag state and its burst decided at the handshake, so the offer
+  // falls as soon as its job shows aborted. The control manager takes it only into an empty slice,
+  // so no address of an aborted job waits there after the abort. The next bag loads as the last
+  // burst of a bag is decided.
   assign burst_room = !burst_full;
   assign response_room = !response_full;
-  assign aw_free = !aw_pending;
+  assign decide_ready = bag_loaded && burst_room && response_room;
   assign abort_now = dropping || jobs.aborted[current_slot];
-  assign decide = bag_loaded && burst_room && response_room && (abort_now || aw_free);
+  assign decide = decide_ready && (abort_now || output_write.awready);
   assign bag_end = decide && burst_beats == beats_left;
   assign bag_queue_pop = bag_queue_valid && (!bag_loaded || bag_end);
 
@@ -152,12 +153,6 @@ module mk_out_writer_axi
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) aw_pending <= 1'b0;
-    else if (decide && !abort_now) aw_pending <= 1'b1;
-    else if (output_write.awready) aw_pending <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
     if (bag_queue_pop) begin
       current_slot <= bag_head.slot;
       current_address <= {bag_head.address[ADDR_WIDTH-1:5], 5'b00000};
@@ -169,14 +164,10 @@ module mk_out_writer_axi
   end
 
   // address channel
-  always_ff @(posedge clk) begin
-    if (decide && !abort_now) begin
-      output_write.awaddr <= current_address;
-      output_write.awlen  <= burst_beats - 1'b1;
-    end
-  end
-
+  assign aw_pending = decide_ready && !abort_now;
   assign output_write.awvalid = aw_pending;
+  assign output_write.awaddr = current_address;
+  assign output_write.awlen = burst_beats - 1'b1;
   assign output_write.awid = CTL_ID_OUTPUT;
   assign output_write.awsize = 3'd5;
   assign output_write.awburst = AXI_BURST_INCR;
