@@ -283,7 +283,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output bursts after an abort | The output writer can raise `awvalid` for one or two more bursts of an aborted gather job one to 24 cycles after the `ABORT_JOB` write completes, which the specification does not allow. It was seen only with AW and W backpressure. Records, other jobs and memory outside the job's output vectors are right. `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output` fail on it and are listed in `dv/known_failures.txt`. |
+| Output writer and control manager changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address only into an empty address slice. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before this change and were not repeated. Output addresses still go out at one every two cycles, and the throughput tests give the same cycle counts. |
 | Scatter-add reads in the environment | The environment takes every row read after the last record's address as the next scatter-add job's. A scatter-add job aborted before it starts with jobs running behind it, or one that runs while an earlier record waits for room in the completion ring, gives false failures, so `hunt_abort_mix` waits before such aborts (`+unguarded` reproduces the first case). Whether a record whose write was answered after the queue halted counts in `CQ_TAIL` is not stated, and `hunt_held_abort_ring` consumes no record while the queue can halt. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
