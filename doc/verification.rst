@@ -1114,8 +1114,8 @@ otherwise it runs with the ``short`` profile and clock gating on.
        descriptors are posted to a halted queue until ``RING_ENABLE`` is
        cleared.
      -
-   * - ``hunt_*`` and ``beat_stress_abort_output``
-       (``dv/tb/tests_hunt.txt``)
+   * - ``hunt_*``, ``beat_stress_abort_output`` and
+       ``beat_stress_abort_slice`` (``dv/tb/tests_hunt.txt``)
      - Combinations no other test makes: gather and scatter-add jobs in one
        ring with software, held and queue aborts and a paused completion
        ring (``hunt_abort_mix``), quiescence requests during and between
@@ -1124,8 +1124,10 @@ otherwise it runs with the ``short`` profile and clock gating on.
        side of a 4 KB split, resets at random points, aborts swept across
        the bursts of 4 KB output vectors (``hunt_abort_output``), held aborts
        dropped with the ring, and a queue abort with descriptors behind the
-       slots. ``hunt_abort_output``, ``hunt_abort_mix`` and
-       ``beat_stress_abort_output`` fail (``dv/known_failures.txt``).
+       slots. ``hunt_abort_output``, ``hunt_abort_mix`` and the two
+       ``beat_stress`` seeds found output addresses of aborted jobs reaching
+       the pins after the abort, once in the control manager's address
+       slice and otherwise in the writer.
      -
 
 The rows of a job that a later scatter-add job of the same phase updates
