@@ -82,7 +82,7 @@ module mk_out_writer
   logic [2:0] next_offset;
   vector_bytes_t next_length;
   dim_t next_dim;
-  logic [4:0] next_words;
+  word_count_t next_words;
   logic next_flush;
 
   // current bag
@@ -96,7 +96,7 @@ module mk_out_writer
   vector_bytes_t bag_length;
   logic bag_flush;
   dim_t elements_left;
-  logic [4:0] words_left;
+  word_count_t words_left;
   logic [CHUNK_INDEX_WIDTH-1:0] chunk_index;
   logic [2:0] slice;
   logic flush_pending;
@@ -211,9 +211,9 @@ module mk_out_writer
   end
 
   // the flush token is issued only when the vector spills past the beat of its last chunk
-  logic [4:0] last_chunk_end;
+  logic [CTL_OFFSET_WIDTH-1:0] last_chunk_end;
 
-  assign last_chunk_end = 5'(write_bag.length - 1'b1);
+  assign last_chunk_end = CTL_OFFSET_WIDTH'(write_bag.length - 1'b1);
   assign picked_flush   = 6'({picked_bag.output_address[4:2], 2'b00}) + 6'(last_chunk_end) > 6'd31;
 
   always_ff @(posedge clk) begin
@@ -240,7 +240,7 @@ module mk_out_writer
       next_offset <= picked_bag.output_address[4:2];
       next_length <= write_bag.length;
       next_dim <= jobs.job[picked_bag.slot].table_desc.dim;
-      next_words <= picked_bag.empty ? 5'd0 : picked_bag.words;
+      next_words <= picked_bag.empty ? '0 : picked_bag.words;
       next_flush <= picked_flush;
     end
   end
@@ -303,7 +303,7 @@ module mk_out_writer
       bag_length <= next_length;
       bag_flush <= next_flush;
       elements_left <= next_dim;
-      words_left <= next_words - 5'(word_take);
+      words_left <= next_words - word_count_t'(word_take);
       chunk_index <= '0;
       slice <= '0;
     end else begin

@@ -5,8 +5,10 @@ package mk_pkg;
   localparam int unsigned AXI_ID_WIDTH = 4;
   localparam int unsigned ROW_DATA_WIDTH = 512;
   localparam int unsigned ROW_BEAT_BYTES = ROW_DATA_WIDTH / 8;
+  localparam int unsigned ROW_OFFSET_WIDTH = $clog2(ROW_BEAT_BYTES);
   localparam int unsigned CTL_DATA_WIDTH = 256;
   localparam int unsigned CTL_BEAT_BYTES = CTL_DATA_WIDTH / 8;
+  localparam int unsigned CTL_OFFSET_WIDTH = $clog2(CTL_BEAT_BYTES);
   localparam int unsigned APB_ADDR_WIDTH = 16;
   localparam int unsigned APB_DATA_WIDTH = 32;
 
@@ -51,12 +53,14 @@ package mk_pkg;
   localparam int unsigned ACC_WORDS = 128;
   localparam int unsigned ACC_WORD_WIDTH = $clog2(ACC_WORDS);
   localparam int unsigned MAX_BAG_WORDS = MAX_DIM / LANES;
+  localparam int unsigned BAG_WORDS_WIDTH = $clog2(MAX_BAG_WORDS + 1);
   localparam int unsigned ISSUE_SLOTS = 8;
   localparam int unsigned INDEX_RECORDS = 512;
   localparam int unsigned BAG_QUEUE_DEPTH = 64;
   localparam int unsigned QUEUED_ROWS_WIDTH = 26;
 
   typedef logic [ACC_WORD_WIDTH-1:0] acc_word_t;
+  typedef logic [BAG_WORDS_WIDTH-1:0] word_count_t;
   typedef logic [LANES-1:0][31:0] lane_data_t;
   typedef logic [LANE_GROUPS-1:0] group_mask_t;
 
@@ -68,12 +72,15 @@ package mk_pkg;
   localparam int unsigned READ_IDS = 16;
   localparam int unsigned READS_PER_ID = 16;
   localparam int unsigned ROW_BYTES_WIDTH = 13;
+  // row bytes plus the row's offset in its first beat
+  localparam int unsigned ROW_SPAN_WIDTH = ROW_BYTES_WIDTH + 1;
   localparam int unsigned MAX_ROW_BEATS = 65;
-  localparam int unsigned ROW_BEATS_WIDTH = 7;
+  localparam int unsigned ROW_BEATS_WIDTH = $clog2(MAX_ROW_BEATS + 1);
   localparam int unsigned WINDOW_ENTRIES = 64;
 
   typedef logic [ROB_ENTRY_WIDTH-1:0] rob_entry_t;
   typedef logic [ROW_BYTES_WIDTH-1:0] row_bytes_t;
+  typedef logic [ROW_SPAN_WIDTH-1:0] row_span_t;
 
   // hot-row cache
   localparam int unsigned CACHE_WAYS = 8;
@@ -143,7 +150,7 @@ package mk_pkg;
   } output_format_e;
 
   typedef enum logic {
-    RANGE_ZERO = 1'b0,
+    RANGE_ZERO  = 1'b0,
     RANGE_ABORT = 1'b1
   } range_rule_e;
 
@@ -382,7 +389,7 @@ package mk_pkg;
     logic [BAG_NUMBER_WIDTH-1:0] number;
     bag_count_t count;
     address_t output_address;
-    logic [4:0] words;
+    word_count_t words;
   } open_bag_t;
 
   // row request from the address generator to the reorder buffer
@@ -409,7 +416,7 @@ package mk_pkg;
     acc_word_t bag;
     logic first_row;
     logic last_row;
-    logic [5:0] offset;
+    logic [ROW_OFFSET_WIDTH-1:0] offset;
     row_bytes_t bytes;
     row_format_e format;
     logic [31:0] weight;
@@ -427,7 +434,7 @@ package mk_pkg;
     logic [BAG_NUMBER_WIDTH-1:0] number;
     bag_count_t count;
     address_t output_address;
-    logic [4:0] words;
+    word_count_t words;
     logic empty;
   } drain_bag_t;
 
@@ -437,7 +444,7 @@ package mk_pkg;
     destination_t destination;
     closing_t closing;
     acc_word_t base;
-    logic [4:0] words;
+    word_count_t words;
     address_t address;
   } close_request_t;
 
@@ -446,7 +453,7 @@ package mk_pkg;
     slot_t slot;
     closing_t closing;
     address_t address;
-    logic [4:0] words;
+    word_count_t words;
     logic failed;
   } row_drain_t;
 
@@ -455,8 +462,8 @@ package mk_pkg;
     return ^index;
   endfunction
 
-  function automatic logic [4:0] bag_words(dim_t dim);
-    return 5'((dim + dim_t'(LANES - 1)) >> $clog2(LANES));
+  function automatic word_count_t bag_words(dim_t dim);
+    return word_count_t'((dim + dim_t'(LANES - 1)) >> $clog2(LANES));
   endfunction
 
   function automatic row_bytes_t row_bytes(dim_t dim, row_format_e format);
@@ -479,6 +486,18 @@ package mk_pkg;
       FORMAT_INT4: return (elements + row_bytes_t'(1)) >> 1;
       default: return '0;
     endcase
+  endfunction
+
+  function automatic row_span_t row_span(logic [ROW_OFFSET_WIDTH-1:0] offset, row_bytes_t bytes);
+    return row_span_t'(offset) + row_span_t'(bytes);
+  endfunction
+
+  // beats that hold a row
+  function automatic logic [ROW_BEATS_WIDTH-1:0] beats_held(logic [ROW_OFFSET_WIDTH-1:0] offset,
+                                                            row_bytes_t bytes);
+    row_span_t rounded;
+    rounded = row_span(offset, bytes) + row_span_t'(ROW_BEAT_BYTES - 1);
+    return ROW_BEATS_WIDTH'(rounded >> ROW_OFFSET_WIDTH);
   endfunction
 
 endpackage

@@ -94,14 +94,14 @@ module mk_rob #(
   entry_t alloc_entry;
   entry_info_t alloc_info;
   row_bytes_t tail_start;
-  logic [13:0] tail_position;
+  row_span_t tail_position;
   logic [1:0] tail_kind;
 
   // A row of a job aborted while it waited for allocation is not read. Rows behind the request
   // queue saw the abort too late to be turned into zero rows there.
   assign request = row.request;
   assign no_beats = request.zero || request.marker || jobs.aborted[request.slot];
-  assign span_beats = BEATS_WIDTH'((14'(request.address[5:0]) + 14'(request.bytes) - 14'd1) >> 6);
+  assign span_beats = BEATS_WIDTH'((row_span(request.address[5:0], request.bytes) - 1'b1) >> 6);
   assign need_beats = no_beats ? '0 : span_beats + 1'b1;
   assign entries_full = alloc_pointer == {~free_pointer[ENTRY_WIDTH], free_pointer[ENTRY_WIDTH-1:0]};
   assign alloc_entry = alloc_pointer[ENTRY_WIDTH-1:0];
@@ -154,7 +154,7 @@ module mk_rob #(
       };
 
   assign tail_start = request.bytes - (request.format == FORMAT_INT4 ? row_bytes_t'(4) : row_bytes_t'(8));
-  assign tail_position = 14'(request.address[5:0]) + 14'(tail_start);
+  assign tail_position = row_span_t'(request.address[5:0]) + row_span_t'(tail_start);
 
   // cache lookups
   logic quantized;

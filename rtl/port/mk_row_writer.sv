@@ -30,7 +30,7 @@ module mk_row_writer
     row_bytes_t length;
     beats_t beats;
     beats_t first_beats;
-    logic [4:0] words;
+    word_count_t words;
   } data_row_t;
 
   // row sizes from the table of the row's job
@@ -41,7 +41,7 @@ module mk_row_writer
 
   assign take_format = jobs.job[drain.row.slot].table_desc.format;
   assign take_length = row_bytes(jobs.job[drain.row.slot].table_desc.dim, take_format);
-  assign take_beats = beats_t'((14'(drain.row.address[5:0]) + 14'(take_length) + 14'd63) >> 6);
+  assign take_beats = beats_held(drain.row.address[5:0], take_length);
   assign take_page_beats = beats_t'(PAGE_BEATS) - beats_t'(drain.row.address[11:6]);
 
   // row waiting for its addresses

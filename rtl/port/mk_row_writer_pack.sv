@@ -13,7 +13,7 @@ module mk_row_writer_pack
     input  row_bytes_t                        row_length,
     input  logic        [ROW_BEATS_WIDTH-1:0] row_beats,
     input  logic        [ROW_BEATS_WIDTH-1:0] row_first_beats,
-    input  logic        [                4:0] row_words,
+    input  word_count_t                       row_words,
 
     // accumulator words of those rows
     input  logic       word_valid,
@@ -57,7 +57,7 @@ module mk_row_writer_pack
   beat_index_t chunks;
   beat_index_t beats;
   beat_index_t first_beats;
-  logic [4:0] words_left;
+  word_count_t words_left;
   beat_index_t index;
 
   logic row_take;
@@ -70,7 +70,7 @@ module mk_row_writer_pack
   logic drop_use;
   logic credit_ok;
   logic [CREDIT_WIDTH-1:0] credits_used;
-  logic [13:0] issue_limit;
+  row_span_t issue_limit;
   token_t issue_token;
 
   // word register
@@ -86,7 +86,7 @@ module mk_row_writer_pack
   assign word_used = token_issue && data_token && (word_end || index == chunks - 1'b1);
   assign drop_use = active && drop && words_left != '0 && word_loaded;
   assign row_finish = token_issue && last_token ||
-      active && drop && (words_left == '0 || words_left == 5'd1 && drop_use);
+      active && drop && (words_left == '0 || words_left == word_count_t'(1) && drop_use);
   assign row_ready = !active || row_finish;
   assign row_take = row_valid && row_ready;
 
@@ -118,7 +118,7 @@ module mk_row_writer_pack
       bf16_row <= row_format == FORMAT_BF16;
       offset <= row_offset;
       length <= row_length;
-      chunks <= beat_index_t'((14'(row_length) + 14'd63) >> 6);
+      chunks <= beats_held('0, row_length);
       beats <= row_beats;
       first_beats <= row_first_beats;
       words_left <= row_words;
@@ -130,7 +130,7 @@ module mk_row_writer_pack
   end
 
   // strobe limit of the beat, in row bytes from the beat's first byte
-  assign issue_limit = 14'(length) + 14'(offset) - {index, 6'b000000};
+  assign issue_limit = row_span(offset, length) - {index, 6'b000000};
 
   always_comb begin
     issue_token.data   = data_token;

@@ -42,7 +42,7 @@ module mk_update_table
   } occurrence_t;
 
   // destinations a row of this many words can have, min(64, 128 / words)
-  function automatic limit_t destination_limit(logic [4:0] words);
+  function automatic limit_t destination_limit(word_count_t words);
     limit_t limit;
     case (words)
       5'd1, 5'd2: limit = limit_t'(64);
@@ -63,7 +63,7 @@ module mk_update_table
   endfunction
 
   // a gradient slot never wraps past the last word of the buffer
-  function automatic gradient_word_t next_slot(gradient_word_t base, logic [4:0] words);
+  function automatic gradient_word_t next_slot(gradient_word_t base, word_count_t words);
     ring_t end_of_next;
     end_of_next = ring_t'(base) + ring_t'(words) + ring_t'(words);
     return end_of_next <= ring_t'(GRADIENT_WORDS) ? base + gradient_word_t'(words) : '0;
@@ -163,7 +163,7 @@ module mk_update_table
   // action stage inputs
   dim_t dim;
   output_format_e gradient_format;
-  logic [4:0] words;
+  word_count_t words;
   logic action_aborted;
   limit_t limit;
   logic [DESTINATION_COUNT-1:0] destination_idle;
@@ -234,7 +234,7 @@ module mk_update_table
   gradient_word_t gradient_head;
   gradient_word_t gradient_tail;
   logic [RING_WIDTH-1:0] gradient_bags;
-  logic [4:0] gradient_words;
+  word_count_t gradient_words;
   gradient_word_t current_gradient;
   logic gradient_room;
 
