@@ -1,7 +1,7 @@
 `verilator_config
-
-// the package also defines layouts and limits that only software, the register header and the testbench use
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mk_pkg.sv"
+// the testbenches answer with the okay response, and no 10-bit table number sets the table cause bit
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mk_pkg.sv" -match "*'AXI_RESP_OKAY'"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mk_pkg.sv" -match "*'INVALID_TABLE_BIT'"
 
 // the abort request field is named after the register it comes from, and Verilator renames it in its C++ model
 lint_off -rule SYMRSVDWORD -file "*rtl/if/mk_abort_if.sv" -match "*queue*"

@@ -38,8 +38,6 @@ package mk_pkg;
   localparam int unsigned BAG_COUNT_WIDTH = 25;
   localparam int unsigned INDEX_WIDTH = 64;
   localparam int unsigned MAX_RING_LOG2 = 16;
-  localparam int unsigned JOB_DESC_BYTES = 64;
-  localparam int unsigned COMPLETION_BYTES = 32;
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
   typedef logic [SEQ_WIDTH-1:0] seq_t;
@@ -68,7 +66,6 @@ package mk_pkg;
   localparam int unsigned ROB_ENTRIES = 256;
   localparam int unsigned ROB_ENTRY_WIDTH = $clog2(ROB_ENTRIES);
   localparam int unsigned BEAT_SLOTS = 512;
-  localparam int unsigned BEAT_SLOT_WIDTH = $clog2(BEAT_SLOTS);
   localparam int unsigned READ_IDS = 16;
   localparam int unsigned READS_PER_ID = 16;
   localparam int unsigned ROW_BYTES_WIDTH = 13;
@@ -88,10 +85,7 @@ package mk_pkg;
   localparam int unsigned CACHE_LINE_BYTES = 64;
   localparam int unsigned CACHE_TAG_BANKS = 4;
   localparam int unsigned CACHE_WAY_WIDTH = $clog2(CACHE_WAYS);
-  localparam int unsigned CACHE_SET_WIDTH = $clog2(CACHE_SETS);
-  localparam int unsigned CACHE_BANK_WIDTH = $clog2(CACHE_TAG_BANKS);
   localparam int unsigned LINE_ADDR_WIDTH = ADDR_WIDTH - $clog2(CACHE_LINE_BYTES);
-  localparam int unsigned CACHE_TAG_WIDTH = LINE_ADDR_WIDTH - CACHE_SET_WIDTH;
   localparam int unsigned CACHE_CONTEXT_WIDTH = 24;
 
   // line address [1:0] is the bank, [7:0] the set and [41:8] the tag
@@ -320,7 +314,6 @@ package mk_pkg;
   localparam logic [15:0] REG_POWER_CONTROL = 16'h00D0;
   localparam logic [15:0] REG_POWER_STATUS = 16'h00D4;
   localparam logic [15:0] REG_TABLE_BASE = 16'h8000;
-  localparam int unsigned TABLE_STRIDE_BYTES = 32;
 
   // ID reads the block code ("MK") and the version, 1.1
   localparam logic [15:0] BLOCK_CODE = 16'h4D4B;
