@@ -5,8 +5,10 @@ package mk_pkg;
   localparam int unsigned AXI_ID_WIDTH = 4;
   localparam int unsigned ROW_DATA_WIDTH = 512;
   localparam int unsigned ROW_BEAT_BYTES = ROW_DATA_WIDTH / 8;
+  localparam int unsigned ROW_OFFSET_WIDTH = $clog2(ROW_BEAT_BYTES);
   localparam int unsigned CTL_DATA_WIDTH = 256;
   localparam int unsigned CTL_BEAT_BYTES = CTL_DATA_WIDTH / 8;
+  localparam int unsigned CTL_OFFSET_WIDTH = $clog2(CTL_BEAT_BYTES);
   localparam int unsigned APB_ADDR_WIDTH = 16;
   localparam int unsigned APB_DATA_WIDTH = 32;
 
@@ -36,8 +38,6 @@ package mk_pkg;
   localparam int unsigned BAG_COUNT_WIDTH = 25;
   localparam int unsigned INDEX_WIDTH = 64;
   localparam int unsigned MAX_RING_LOG2 = 16;
-  localparam int unsigned JOB_DESC_BYTES = 64;
-  localparam int unsigned COMPLETION_BYTES = 32;
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
   typedef logic [SEQ_WIDTH-1:0] seq_t;
@@ -51,12 +51,14 @@ package mk_pkg;
   localparam int unsigned ACC_WORDS = 128;
   localparam int unsigned ACC_WORD_WIDTH = $clog2(ACC_WORDS);
   localparam int unsigned MAX_BAG_WORDS = MAX_DIM / LANES;
+  localparam int unsigned BAG_WORDS_WIDTH = $clog2(MAX_BAG_WORDS + 1);
   localparam int unsigned ISSUE_SLOTS = 8;
   localparam int unsigned INDEX_RECORDS = 512;
   localparam int unsigned BAG_QUEUE_DEPTH = 64;
   localparam int unsigned QUEUED_ROWS_WIDTH = 26;
 
   typedef logic [ACC_WORD_WIDTH-1:0] acc_word_t;
+  typedef logic [BAG_WORDS_WIDTH-1:0] word_count_t;
   typedef logic [LANES-1:0][31:0] lane_data_t;
   typedef logic [LANE_GROUPS-1:0] group_mask_t;
 
@@ -64,16 +66,18 @@ package mk_pkg;
   localparam int unsigned ROB_ENTRIES = 256;
   localparam int unsigned ROB_ENTRY_WIDTH = $clog2(ROB_ENTRIES);
   localparam int unsigned BEAT_SLOTS = 512;
-  localparam int unsigned BEAT_SLOT_WIDTH = $clog2(BEAT_SLOTS);
   localparam int unsigned READ_IDS = 16;
   localparam int unsigned READS_PER_ID = 16;
   localparam int unsigned ROW_BYTES_WIDTH = 13;
+  // row bytes plus the row's offset in its first beat
+  localparam int unsigned ROW_SPAN_WIDTH = ROW_BYTES_WIDTH + 1;
   localparam int unsigned MAX_ROW_BEATS = 65;
-  localparam int unsigned ROW_BEATS_WIDTH = 7;
+  localparam int unsigned ROW_BEATS_WIDTH = $clog2(MAX_ROW_BEATS + 1);
   localparam int unsigned WINDOW_ENTRIES = 64;
 
   typedef logic [ROB_ENTRY_WIDTH-1:0] rob_entry_t;
   typedef logic [ROW_BYTES_WIDTH-1:0] row_bytes_t;
+  typedef logic [ROW_SPAN_WIDTH-1:0] row_span_t;
 
   // hot-row cache
   localparam int unsigned CACHE_WAYS = 8;
@@ -81,10 +85,7 @@ package mk_pkg;
   localparam int unsigned CACHE_LINE_BYTES = 64;
   localparam int unsigned CACHE_TAG_BANKS = 4;
   localparam int unsigned CACHE_WAY_WIDTH = $clog2(CACHE_WAYS);
-  localparam int unsigned CACHE_SET_WIDTH = $clog2(CACHE_SETS);
-  localparam int unsigned CACHE_BANK_WIDTH = $clog2(CACHE_TAG_BANKS);
   localparam int unsigned LINE_ADDR_WIDTH = ADDR_WIDTH - $clog2(CACHE_LINE_BYTES);
-  localparam int unsigned CACHE_TAG_WIDTH = LINE_ADDR_WIDTH - CACHE_SET_WIDTH;
   localparam int unsigned CACHE_CONTEXT_WIDTH = 24;
 
   // line address [1:0] is the bank, [7:0] the set and [41:8] the tag
@@ -143,7 +144,7 @@ package mk_pkg;
   } output_format_e;
 
   typedef enum logic {
-    RANGE_ZERO = 1'b0,
+    RANGE_ZERO  = 1'b0,
     RANGE_ABORT = 1'b1
   } range_rule_e;
 
@@ -313,7 +314,6 @@ package mk_pkg;
   localparam logic [15:0] REG_POWER_CONTROL = 16'h00D0;
   localparam logic [15:0] REG_POWER_STATUS = 16'h00D4;
   localparam logic [15:0] REG_TABLE_BASE = 16'h8000;
-  localparam int unsigned TABLE_STRIDE_BYTES = 32;
 
   // ID reads the block code ("MK") and the version, 1.1
   localparam logic [15:0] BLOCK_CODE = 16'h4D4B;
@@ -382,7 +382,7 @@ package mk_pkg;
     logic [BAG_NUMBER_WIDTH-1:0] number;
     bag_count_t count;
     address_t output_address;
-    logic [4:0] words;
+    word_count_t words;
   } open_bag_t;
 
   // row request from the address generator to the reorder buffer
@@ -409,7 +409,7 @@ package mk_pkg;
     acc_word_t bag;
     logic first_row;
     logic last_row;
-    logic [5:0] offset;
+    logic [ROW_OFFSET_WIDTH-1:0] offset;
     row_bytes_t bytes;
     row_format_e format;
     logic [31:0] weight;
@@ -427,7 +427,7 @@ package mk_pkg;
     logic [BAG_NUMBER_WIDTH-1:0] number;
     bag_count_t count;
     address_t output_address;
-    logic [4:0] words;
+    word_count_t words;
     logic empty;
   } drain_bag_t;
 
@@ -437,7 +437,7 @@ package mk_pkg;
     destination_t destination;
     closing_t closing;
     acc_word_t base;
-    logic [4:0] words;
+    word_count_t words;
     address_t address;
   } close_request_t;
 
@@ -446,7 +446,7 @@ package mk_pkg;
     slot_t slot;
     closing_t closing;
     address_t address;
-    logic [4:0] words;
+    word_count_t words;
     logic failed;
   } row_drain_t;
 
@@ -455,8 +455,8 @@ package mk_pkg;
     return ^index;
   endfunction
 
-  function automatic logic [4:0] bag_words(dim_t dim);
-    return 5'((dim + dim_t'(LANES - 1)) >> $clog2(LANES));
+  function automatic word_count_t bag_words(dim_t dim);
+    return word_count_t'((dim + dim_t'(LANES - 1)) >> $clog2(LANES));
   endfunction
 
   function automatic row_bytes_t row_bytes(dim_t dim, row_format_e format);
@@ -479,6 +479,18 @@ package mk_pkg;
       FORMAT_INT4: return (elements + row_bytes_t'(1)) >> 1;
       default: return '0;
     endcase
+  endfunction
+
+  function automatic row_span_t row_span(logic [ROW_OFFSET_WIDTH-1:0] offset, row_bytes_t bytes);
+    return row_span_t'(offset) + row_span_t'(bytes);
+  endfunction
+
+  // beats that hold a row
+  function automatic logic [ROW_BEATS_WIDTH-1:0] beats_held(logic [ROW_OFFSET_WIDTH-1:0] offset,
+                                                            row_bytes_t bytes);
+    row_span_t rounded;
+    rounded = row_span(offset, bytes) + row_span_t'(ROW_BEAT_BYTES - 1);
+    return ROW_BEATS_WIDTH'(rounded >> ROW_OFFSET_WIDTH);
   endfunction
 
 endpackage
