@@ -286,6 +286,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Output writer and control manager changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address only into an empty address slice. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before this change and were not repeated. Output addresses still go out at one every two cycles, and the throughput tests give the same cycle counts. |
 | Scatter-add reads in the environment | The environment takes every row read after the last record's address as the next scatter-add job's. A scatter-add job aborted before it starts with jobs running behind it, or one that runs while an earlier record waits for room in the completion ring, gives false failures, so `hunt_abort_mix` waits before such aborts (`+unguarded` reproduces the first case). Whether a record whose write was answered after the queue halted counts in `CQ_TAIL` is not stated, and `hunt_held_abort_ring` consumes no record while the queue can halt. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
+| Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
