@@ -358,10 +358,10 @@ M45, M47 and M48. The seven equivalent rows are not run
 against their tests, and each is proved as described below.
 
 ``make ci`` runs the whole table beside the tests. In the quiet clean-clone
-``.ci/run`` on 8 cores the 70 rows ended 1,517 s into the run, with 63 killed,
-7 equivalent and none waived. The longest rows were M50 (529 s, which builds
-the whole top-level harness in its copy), M33 (470 s, whose ``row_cache`` runs
-only the testbench watchdog stops) and M22 (301 s, the eqy proof over
+``.ci/run`` on 8 cores the 70 rows ended 1,820 s into the run, with 63 killed,
+7 equivalent and none waived. The longest rows were M50 (601 s, which builds
+the whole top-level harness in its copy), M33 (559 s, whose ``row_cache`` runs
+only the testbench watchdog stops) and M22 (347 s, the eqy proof over
 ``mk_port``). Most unit rows took 2 to 60 s with their objects copied from the
 test runner's build. The times of that run are the expected times in
 ``dv/times.txt``.

@@ -1439,8 +1439,8 @@ the drain state machine's default arm in ``mk_reduce_bags.sv`` applies, and
 the scatter-add RTL needs no exclusion of its own.
 
 The full ``make test`` of the clean-clone ``.ci/run`` reaches 206 of 206 cover
-points, both range unit holders included, 3,523 of 3,527 source lines and
-1,464 of 1,466 branches of the whole design. The index streamer, the update
+points, both range unit holders included, 3,516 of 3,520 source lines and
+1,460 of 1,462 branches of the whole design. The index streamer, the update
 table and the row writer are at 100% of lines and branches. Only
 ``scatter_random_shared_40`` reaches ``c_row_queue_full``, and only
 ``range_behind_error`` reaches the range unit's wait for a pending array or

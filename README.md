@@ -136,17 +136,17 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 
 | target | figure | measured by |
 |---|---|---|
-| Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 97.3% and 96.9% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
-| Scatter-add throughput, the architecture's target for release 1.1 (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 97.9% and 97.4% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
-| Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,845 rows from the cache and 4,629 coalesced of 20,000) | `traffic_zipf` in `make test` |
+| Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 96.9% and 96.7% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
+| Scatter-add throughput, the architecture's target for release 1.1 (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 96.9% and 97.5% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
+| Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` stopped in clock-tree synthesis (known issues), and the other units were not laid out | `make pnr UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,523 of 3,527), 99.9% of branches (1,464 of 1,466), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,516 of 3,520), 99.9% of branches (1,460 of 1,462), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci` | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
-| `make ci` within 30 minutes on 8 cores | 1,521 s (25 minutes 21 s) and 1,604 s in two clean-clone `.ci/run`s with an empty home folder on a quiet machine: 313 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration. M50's copy still builds the whole top-level harness without coverage (529 s), because the harness's compile commands hold the copy's absolute paths. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
+| `make ci` within 30 minutes on 8 cores | missed by 23 s: 1,823 s (30 minutes 23 s) in a clean-clone `.ci/run` with an empty home folder on a quiet machine, 350 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration (known issues). Earlier clean-clone runs with 313 entries took 1,521 s and 1,604 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
 | Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, all four with their builds ended 98 s into the quiet clean-clone `make ci` | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
@@ -154,16 +154,16 @@ port over the cycles from its first read request to its last beat.
 
 | case (test in `make test`) | latency (cycles) | port 0 | port 1 | bound |
 |---|---|---|---|---|
-| FP16 dim 128 (`perf_fp16_d128`) | 200 to 264 | 97.3% | 96.9% | at least 85% |
-| FP16 dim 128 (`perf_fp16_d128_lat200`) | 200 | 97.1% | 97.7% | reported |
-| FP16 dim 128 (`perf_fp16_d128_lat264`) | 264 | 96.6% | 94.8% | reported |
-| FP32 dim 64 (`perf_fp32_d64`) | 200 to 264 | 97.9% | 97.9% | reported |
-| single-beat rows, 64-bit indices and weights (`perf_single_beat`) | 200 to 264 | 85.1% | 85.5% | reported |
-| single-beat rows (`perf_single_beat_lat200`) | 200 | 91.8% | 91.9% | reported |
-| single-beat rows (`perf_single_beat_lat264`) | 264 | 87.2% | 87.5% | reported |
-| FP16 dim 128, cache on, every lookup misses (`dr8_miss_bandwidth`) | 200 to 264 | 87.7% | 86.6% | at least 85% |
-| FP16 dim 128, cache on, Zipf rows, beats released to unpack (`perf_fp16_d128_cache`) | 200 to 264 | 95.6% | 95.8% | at least 85% |
-| FP32 dim 1,024, cache on, every lookup misses (`long_miss_rows`) | 200 to 264 | 87.6% | 86.9% | bursts of at most 16 beats, at most 24 cycles apart (longest 16, widest gap 17) |
+| FP16 dim 128 (`perf_fp16_d128`) | 200 to 264 | 96.9% | 96.7% | at least 85% |
+| FP16 dim 128 (`perf_fp16_d128_lat200`) | 200 | 97.4% | 97.2% | reported |
+| FP16 dim 128 (`perf_fp16_d128_lat264`) | 264 | 96.3% | 95.1% | reported |
+| FP32 dim 64 (`perf_fp32_d64`) | 200 to 264 | 97.4% | 97.2% | reported |
+| single-beat rows, 64-bit indices and weights (`perf_single_beat`) | 200 to 264 | 84.9% | 85.5% | reported |
+| single-beat rows (`perf_single_beat_lat200`) | 200 | 91.9% | 91.9% | reported |
+| single-beat rows (`perf_single_beat_lat264`) | 264 | 86.9% | 87.2% | reported |
+| FP16 dim 128, cache on, every lookup misses (`dr8_miss_bandwidth`) | 200 to 264 | 87.4% | 87.0% | at least 85% |
+| FP16 dim 128, cache on, Zipf rows, beats released to unpack (`perf_fp16_d128_cache`) | 200 to 264 | 95.5% | 96.2% | at least 85% |
+| FP32 dim 1,024, cache on, every lookup misses (`long_miss_rows`) | 200 to 264 | 86.8% | 86.7% | bursts of at most 16 beats, at most 24 cycles apart (longest 16, widest gap 18) |
 
 For scatter-add the figure counts the cycles with an R or a W handshake on a
 row port over the cycles from its first read or write request to its last
@@ -171,16 +171,16 @@ data beat, measured on seed 1.
 
 | scatter-add case (test in `make test`) | port 0 | port 1 | bound |
 |---|---|---|---|
-| FP16 dim 128, FP32 gradients, shared bandwidth (`perf_scatter_fp16_d128`) | 97.9% | 97.4% | at least 80% |
-| the same with separate read and write bandwidth (`perf_scatter_fp16_d128_separate`) | 89.4% | 89.4% | reported |
-| Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64 (`perf_scatter_zipf`) | 75.6%, 0.687 row reads an index | 68.9%, 0.652 row reads an index | reported |
-| every index the same row (`perf_scatter_one_row`) | no traffic | 1,600 indices in 14,527 cycles, one row read and one row write | reported |
+| FP16 dim 128, FP32 gradients, shared bandwidth (`perf_scatter_fp16_d128`) | 96.9% | 97.5% | at least 80% |
+| the same with separate read and write bandwidth (`perf_scatter_fp16_d128_separate`) | 89.8% | 89.2% | reported |
+| Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64 (`perf_scatter_zipf`) | 76.8%, 0.687 row reads an index | 68.4%, 0.652 row reads an index | reported |
+| every index the same row (`perf_scatter_one_row`) | no traffic | 1,600 indices in 14,532 cycles, one row read and one row write | reported |
 
 | empty-bag case (test in `make test`) | cycles from doorbell to completion | bound |
 |---|---|---|
 | 4,000 empty bags, dim 64, FP16 output, 200 to 264 cycles (`perf_empty_bags`) | 16,934 | 20,600 |
 | the same at 0 to 4 cycles (`perf_empty_bags_fast`) | 16,062 | 20,600 |
-| 1,500 empty bags among 699 bags of 2,900 rows (`perf_empty_bags_mixed`) | 21,192 | 25,339 |
+| 1,500 empty bags among 699 bags of 2,900 rows (`perf_empty_bags_mixed`) | 21,145 | 25,339 |
 
 The power figures were measured on the netlist of `make synth` (3,827,116
 cells, with the reorder buffer's write stage). `make power` cuts the netlist into parts of at most 400,000 cells along
@@ -251,19 +251,17 @@ vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
 netlists, and each left a reset from X with every control output known (19
 outputs of the job engine).
 
-A clean-clone `.ci/run` with an empty home folder took 1,521 s (25 minutes) on
-the 8-core machine with nothing else running. Lint ended at 71 s, the models
-at 98 s and elaboration at 147 s. The top-level harness build ended at 270 s,
-and the runners started after it. The 70 mutant rows ended at 1,517 s (70
-passed: 63 killed, 7 equivalent), the longest being M50 (529 s, the whole
-harness built in its copy), M33 (470 s, stopped by the testbench watchdog) and
-M22 (301 s). The 313 tests, proof tasks and checks ended at 1,519 s, and the
-coverage check passed (figures above). A second quiet run, of the tree with
-the refreshed expected times, took 1,604 s. An earlier clean-clone run of the same
-schedule took 2,109 s with the layout of `mk_job_engine` running beside it for
-its first 21 minutes. `dv/times.txt` was refreshed from the quiet run, and
-`dv/run_tests.py --coverage --plan --mutants` expects from it 10,877 s of job
-time and an end at 1,361 s on 8 slots.
+A clean-clone `.ci/run` with an empty home folder took 1,823 s on the 8-core
+machine with nothing else running. Lint ended at 115 s, the models at 142 s
+and elaboration at 204 s. The top-level harness build ended at 321 s, and the
+runners started after it. The 350 tests, proof tasks and checks ended at
+1,818 s, and the coverage check passed (figures above). The 70 mutant rows
+ended at 1,820 s (70 passed: 63 killed, 7 equivalent), the longest being M50
+(601 s, the whole harness built in its copy), M33 (559 s, stopped by the
+testbench watchdog) and M22 (347 s). `dv/times.txt` was refreshed from this
+run, and `dv/run_tests.py --coverage --plan --mutants` expects from it
+12,834 s of job time and an end at 1,605 s on 8 slots. Two earlier clean-clone
+runs of the tree with 313 entries took 1,521 s and 1,604 s.
 
 ## Known issues
 
@@ -287,6 +285,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Scatter-add reads in the environment | The environment takes every row read after the last record's address as the next scatter-add job's. A scatter-add job aborted before it starts with jobs running behind it, or one that runs while an earlier record waits for room in the completion ring, gives false failures, so `hunt_abort_mix` waits before such aborts (`+unguarded` reproduces the first case). Whether a record whose write was answered after the queue halted counts in `CQ_TAIL` is not stated, and `hunt_held_abort_ring` consumes no record while the queue can halt. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
+| `make ci` time | The clean-clone `.ci/run` took 1,823 s, 23 s over the 30-minute aim. The 37 top-level tests added since the runs of 1,521 s and 1,604 s add 558 s of job time, and the job time of the whole run is 12,834 s, so 8 slots cannot finish before about 1,604 s. M50's copy still builds the whole top-level harness without coverage (601 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
