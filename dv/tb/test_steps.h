@@ -26,11 +26,25 @@ inline JobSpec spec_for(const Table& table, const Bags& bags, uint32_t pooling =
   return spec;
 }
 
+inline JobSpec scatter_spec(const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
+                            uint32_t gradient_format = mk::kOutFp32) {
+  JobSpec spec = spec_for(table, bags, pooling, gradient_format);
+  spec.scatter = true;
+  return spec;
+}
+
 inline uint32_t submit(Env& env, const JobSpec& spec) { return env.submit(env.build_job(spec)); }
 
 inline void run_and_check(Env& env) {
   env.wait_all();
   env.check_all();
+}
+
+// every job checked, then the rows written and the byte counters of the run
+inline void check_finished(Env& env, const char* name) {
+  run_and_check(env);
+  env.check_rows_written(name);
+  env.check_count_bytes(name);
 }
 
 inline void expect_status(Env& env, uint32_t seq, uint32_t status) {

@@ -17,19 +17,6 @@ constexpr uint64_t kAddressTop = 1ull << 48;
 const uint32_t kScatterFormats[] = {mk::kFp32, mk::kFp16, mk::kBf16};
 const uint32_t kScatterPoolings[] = {mk::kSum, mk::kWeightedSum, mk::kMean};
 
-JobSpec scatter_spec(const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
-                     uint32_t gradient_format = mk::kOutFp32) {
-  JobSpec spec = spec_for(table, bags, pooling, gradient_format);
-  spec.scatter = true;
-  return spec;
-}
-
-void finish(Env& env, const char* name) {
-  run_and_check(env);
-  env.check_rows_written(name);
-  env.check_count_bytes(name);
-}
-
 std::string latency_for(Env& env) {
   static const char* const profiles[] = {"zero", "short", "long", "fast"};
   return env.h.options.get("latency", profiles[env.h.options.seed % 4]);
@@ -203,7 +190,7 @@ void test_hunt_abort_mix(Env& env) {
       env.ring();
       if (env.h.rng.chance(50)) abort_some();
     }
-    finish(env, name);
+    check_finished(env, name);
   }
   printf(
       "%s: %u jobs, %u scatter-add, aborts taken %u, held %u, ignored %u, queue aborts %u, quiescence accepted "
@@ -305,9 +292,9 @@ void test_hunt_qchannel_traffic(Env& env) {
                     (unsigned long long)held_for));
       env.h.release_quiescence();
     }
-    if (env.h.rng.chance(20)) finish(env, name);
+    if (env.h.rng.chance(20)) check_finished(env, name);
   }
-  finish(env, name);
+  check_finished(env, name);
   env.h.run(300);
   if (!env.h.request_quiescence()) fail(format("%s: quiescence denied at the end", name));
   env.h.release_quiescence();
@@ -378,7 +365,7 @@ void test_hunt_row_limit(Env& env) {
       spec_for(huge, {{0xFFFFFFFFull, 0xFFFFFFFEull, 0, 0x80000000ull}, {0x7FFFFFFFull}}, mk::kWeightedSum);
   narrow.abort_rule = true;
   const uint32_t narrow_seq = submit(env, narrow);
-  finish(env, name);
+  check_finished(env, name);
   for (uint32_t seq : aborting) expect_status(env, seq, mk::kStatusIndexError);
   expect_status(env, clean_seq, mk::kStatusOk);
   expect_status(env, narrow_seq, mk::kStatusOk);
@@ -412,7 +399,7 @@ void test_hunt_row_limit(Env& env) {
   empty_bags.first_position = 3;
   const uint32_t empty_bags_seq = submit(env, empty_bags);
   const uint32_t outside_seq = submit(env, scatter_spec(few, {{16, 17, 1ull << 31}, {}, {0xFFFFFFFFull}}));
-  finish(env, name);
+  check_finished(env, name);
   expect_status(env, scatter_none_seq, mk::kStatusOkFlagged);
   expect_status(env, scatter_none_abort_seq, mk::kStatusIndexError);
   expect_status(env, empty_bags_seq, mk::kStatusOk);
@@ -438,7 +425,7 @@ void test_hunt_row_limit(Env& env) {
   scatter_abort.index64 = true;
   scatter_abort.abort_rule = true;
   const uint32_t scatter_abort_seq = submit(env, scatter_abort);
-  finish(env, name);
+  check_finished(env, name);
   for (uint32_t seq : scatter_seqs) expect_status(env, seq, mk::kStatusOkFlagged);
   expect_status(env, scatter_abort_seq, mk::kStatusIndexError);
 
@@ -461,7 +448,7 @@ void test_hunt_row_limit(Env& env) {
       submit(env, scatter_spec(top, bags, mk::kWeightedSum));
       submit(env, spec_for(top, bags, mk::kMax));
     }
-    finish(env, name);
+    check_finished(env, name);
   }
 
   // table ends past 2^48 that a product of row count and pitch cut to 48 bits would hide
@@ -492,7 +479,7 @@ void test_hunt_row_limit(Env& env) {
     JobSpec spec = spec_for(far, {{0, extent.rows - 1, extent.rows / 2}, {extent.rows, extent.rows - 2}});
     spec.index64 = true;
     const uint32_t seq = submit(env, spec);
-    finish(env, name);
+    check_finished(env, name);
     const unsigned __int128 end = static_cast<unsigned __int128>(extent.rows) * extent.pitch + extent.base;
     const bool valid = end < kAddressTop;
     const uint32_t status = env.record(seq).code();
@@ -512,7 +499,7 @@ void test_hunt_row_limit(Env& env) {
     for (uint64_t row = 0; row < rows; row++) env.fill_row(edge, row, Values::kSmall);
     env.write_table(edge.index, edge.descriptor);
     const uint32_t seq = submit(env, spec_for(edge, {{0, 63}, {62}}));
-    finish(env, name);
+    check_finished(env, name);
     expect_status(env, seq, gap == 0 ? mk::kStatusInvalid : mk::kStatusOk);
   }
 }
@@ -569,7 +556,7 @@ void test_hunt_array_wrap(Env& env) {
       d.weight_base = wrap_array(env, d.weight_base, bytes, 4 * env.h.rng.range(1, total));
     }
     const uint32_t seq = env.submit(d);
-    finish(env, name);
+    check_finished(env, name);
     const uint32_t status = env.record(seq).code();
     if (status != mk::kStatusOk && status != mk::kStatusOkFlagged)
       fail(format("%s: job %u with a wrapped array completed with %s", name, seq, mk::status_name(status)));
@@ -751,7 +738,7 @@ void test_hunt_register_noise(Env& env) {
     noise();
   }
   env.write(reg::kPowerControl, 1);
-  finish(env, name);
+  check_finished(env, name);
   printf("%s: %u jobs, %u register operations, %u refused writes\n", name, env.posted(), operations, refused);
 }
 
@@ -863,7 +850,7 @@ void test_hunt_split_errors(Env& env) {
       env.h.run(env.h.rng.range(0, 40));
       aborts += env.abort_job(seq).outcome == reg::kAbortTaken;
     }
-    finish(env, name);
+    check_finished(env, name);
     if (gradient_error) {
       env.h.errors.pop_back();
       env.model.clear_errors();
@@ -901,7 +888,7 @@ void test_hunt_reset_random(Env& env) {
       for (uint64_t row = 0; row < table.rows(); row++) all[row] = row;
       submit(env, spec_for(table, split_bags(all, 12)));
     }
-    finish(env, name);
+    check_finished(env, name);
 
     // traffic, then a reset at one of several points
     const uint32_t point = static_cast<uint32_t>(env.h.rng.range(0, 4));
@@ -929,7 +916,7 @@ void test_hunt_reset_random(Env& env) {
           40000, "row writes");
     } else if (point == 2) {
       where = "stopped";
-      finish(env, name);
+      check_finished(env, name);
       if (!env.h.request_quiescence()) fail(format("%s: quiescence denied with the block idle", name));
       env.h.run(env.h.rng.range(0, 50));
     } else if (point == 3) {
@@ -972,7 +959,7 @@ void test_hunt_reset_random(Env& env) {
       submit(env, spec_for(table, split_bags(all, 12), mk::kMax));
     }
     submit(env, scatter_spec(scratch, env.random_bags(10, 1, 10, scratch.rows()), mk::kWeightedSum));
-    finish(env, name);
+    check_finished(env, name);
     for (uint32_t seq = 0; seq < env.posted(); seq++) expect_status(env, seq, mk::kStatusOk);
   }
 }
@@ -1003,7 +990,7 @@ void test_hunt_abort_output(Env& env) {
                     "output writes");
     env.h.run(round % 8);
     taken += env.abort_job(seq).outcome == reg::kAbortTaken;
-    finish(env, name);
+    check_finished(env, name);
   }
   env.h.control_write.on_address = address_hook;
   printf("%s: %u of %u aborts taken while output writes ran\n", name, taken, rounds);

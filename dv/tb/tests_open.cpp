@@ -35,12 +35,6 @@ void delay_bytes(Env& env, uint64_t base, uint64_t size, uint32_t cycles) {
   for (auto& port : env.h.row) port.delays.push_back(range);
 }
 
-void finish(Env& env, const char* name) {
-  run_and_check(env);
-  env.check_rows_written(name);
-  env.check_count_bytes(name);
-}
-
 size_t log_count(const Env& env, uint32_t code, uint32_t seq, uint64_t detail) {
   size_t count = 0;
   for (const mk::LogEntry& entry : env.last_log.entries)
@@ -98,7 +92,7 @@ uint64_t job_stalls(Env& env, const mk::JobDescriptor& descriptor, const char* n
   env.clear_counters();
   const uint64_t doorbell = env.h.cycle;
   const uint32_t seq = env.submit(descriptor);
-  finish(env, name);
+  check_finished(env, name);
   expect_status(env, seq, mk::kStatusOk);
   *cycles = env.h.cycle - doorbell;
   return env.read_counter(reg::kCountStalls);
@@ -196,7 +190,7 @@ void test_open_scatter_stalls(Env& env) {
     env.h.run(2000);
     const uint64_t released = env.h.cycle;
     write.hold_address = false;
-    finish(env, name);
+    check_finished(env, name);
     expect_status(env, seq, mk::kStatusOk);
     expect_entries(env, seq, 67, 0, name);
     cycles = env.h.cycle - doorbell;
@@ -256,7 +250,7 @@ void test_open_scatter_abort_read_log(Env& env) {
                     20000, "the failing reads");
     const AbortResult result = queue ? env.abort_queue() : env.abort_job(seq);
     if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
-    finish(env, name);
+    check_finished(env, name);
     expect_status(env, seq, mk::kStatusAborted);
     printf("%s: %s in cycle %llu, failing row answered in %llu, failing gradient in %llu\n", name,
            queue ? "ABORT_QUEUE" : "ABORT_JOB", (unsigned long long)result.cycle,
@@ -283,7 +277,7 @@ void test_open_scatter_abort_read_log(Env& env) {
   const size_t aborting_read = watch.add(0, row_address(other, aborting), other.pitch());
   const size_t late_read = watch.add(1, row_address(other, late), other.pitch());
   const uint32_t rule_seq = submit(env, rule);
-  finish(env, name);
+  check_finished(env, name);
   expect_status(env, rule_seq, mk::kStatusReadError);
   const uint64_t aborting_answer = watch[aborting_read].answered;
   const uint64_t late_answer = watch[late_read].answered;
@@ -362,7 +356,7 @@ void test_open_write_error_abort(Env& env) {
     if (env.record_count() > seq) fail(format("%s: the job completed before its abort", name));
     const AbortResult result = env.abort_job(seq);
     if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
-    finish(env, name);
+    check_finished(env, name);
     printf("%s: row write error in cycle %llu, abort in cycle %llu, status %s\n", name,
            (unsigned long long)watch.cycle, (unsigned long long)result.cycle,
            mk::status_name(env.record(seq).code()));
@@ -387,7 +381,7 @@ void test_open_write_error_abort(Env& env) {
     if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
     env.h.run(50);
     env.h.row_write[1].hold_address = false;
-    finish(env, name);
+    check_finished(env, name);
     printf("%s: abort in cycle %llu, row write error in cycle %llu, status %s\n", name,
            (unsigned long long)result.cycle, (unsigned long long)watch.cycle,
            mk::status_name(env.record(seq).code()));
@@ -423,7 +417,7 @@ void test_open_write_error_abort(Env& env) {
     if (env.record_count() > seq) fail(format("%s: the gather job completed before its abort", name));
     const AbortResult result = env.abort_job(seq);
     if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
-    finish(env, name);
+    check_finished(env, name);
     env.h.control_write.on_response = output_hook;
     printf("%s: gather output write error in cycle %llu, abort in cycle %llu, status %s\n", name,
            (unsigned long long)error_cycle, (unsigned long long)result.cycle,
@@ -440,7 +434,7 @@ void expect_hits(Env& env, const Table& table, const Bags& bags, const char* wha
   env.clear_counters();
   RowTraffic traffic(env);
   submit(env, spec_for(table, bags));
-  finish(env, what);
+  check_finished(env, what);
   expect_all_hits(env, traffic, table.rows(), what);
 }
 
@@ -462,7 +456,7 @@ void test_open_scatter_abort_before_start(Env& env) {
   for (uint64_t row = 0; row < table.rows(); row++) all[row] = row;
   const Bags bags = split_bags(all, 8);
   submit(env, spec_for(table, bags));
-  finish(env, name);
+  check_finished(env, name);
   expect_hits(env, table, bags, "open_scatter_abort_before_start: lines filled");
 
   // A scatter-add job that never starts: aborted while a gather job ahead of it runs on rows answered
@@ -504,7 +498,7 @@ void test_open_scatter_abort_before_start(Env& env) {
       JobSpec invalid = scatter_job(table, updates, mk::kMax);
       const uint32_t invalid_seq = submit(env, invalid);
       const uint32_t empty_seq = submit(env, scatter_job(table, {}));
-      finish(env, name);
+      check_finished(env, name);
       expect_status(env, invalid_seq, mk::kStatusInvalid);
       expect_status(env, empty_seq, mk::kStatusOk);
     } else {
@@ -533,7 +527,7 @@ void test_open_scatter_abort_before_start(Env& env) {
         env.h.run(500);
         env.auto_consume = true;
       }
-      finish(env, name);
+      check_finished(env, name);
       expect_status(env, seq, mk::kStatusAborted);
     }
     for (auto& port : env.h.row) port.on_request = nullptr;
@@ -547,11 +541,11 @@ void test_open_scatter_abort_before_start(Env& env) {
 
   // a scatter-add job that starts, on another table, invalidates the lines, so the check above can fail
   const uint32_t started = submit(env, scatter_job(slow, env.random_bags(4, 1, 4, slow.rows())));
-  finish(env, name);
+  check_finished(env, name);
   expect_status(env, started, mk::kStatusOk);
   env.clear_counters();
   submit(env, spec_for(table, bags));
-  finish(env, name);
+  check_finished(env, name);
   const Counts counts = read_counts(env);
   printf("%s: after a scatter-add job that started, %s\n", name, counts.text().c_str());
   if (counts.hits != 0)

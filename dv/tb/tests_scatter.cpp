@@ -37,13 +37,6 @@ const uint32_t kTableFormats[] = {mk::kFp32, mk::kFp16, mk::kBf16};
 const uint32_t kGradientFormats[] = {mk::kOutFp32, mk::kOutFp16, mk::kOutBf16};
 const uint32_t kScatterPoolings[] = {mk::kSum, mk::kWeightedSum, mk::kMean};
 
-JobSpec scatter_spec(const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
-                     uint32_t gradient_format = mk::kOutFp32) {
-  JobSpec spec = spec_for(table, bags, pooling, gradient_format);
-  spec.scatter = true;
-  return spec;
-}
-
 uint32_t submit_scatter(Env& env, const Table& table, const Bags& bags, uint32_t pooling = mk::kSum,
                         uint32_t gradient_format = mk::kOutFp32) {
   return submit(env, scatter_spec(table, bags, pooling, gradient_format));
@@ -72,9 +65,7 @@ void report_traffic(Env& env, const char* name) {
 
 // every record, table, log and counter, once every job posted has completed
 void finish(Env& env, const char* name) {
-  run_and_check(env);
-  env.check_rows_written(name);
-  env.check_count_bytes(name);
+  check_finished(env, name);
   report_traffic(env, name);
 }
 
