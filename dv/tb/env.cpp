@@ -1501,9 +1501,6 @@ void Env::check_late_read_errors(const std::map<std::tuple<uint32_t, uint32_t, u
   }
 }
 
-// A scatter-add job's ports wait only between the first read of its offsets and its completion
-// address, and while it runs no other job does. A port that none of its indices reach never waits.
-// A gather job in the window leaves the count unchecked until the counter is read again.
 void Env::restart_stall_count(uint64_t cycle) {
   stall_base_known_ = true;
   stall_base_ = 0;
@@ -1511,6 +1508,9 @@ void Env::restart_stall_count(uint64_t cycle) {
   stall_bound_ = 0;
 }
 
+// A scatter-add job's ports wait only between the first read of its offsets and its completion
+// address, and while it runs no other job does. A port that none of its indices reach never waits.
+// A gather job in the window leaves the count unchecked until the counter is read again.
 void Env::check_count_stalls() {
   bool scatter_phase = false;
   std::vector<std::pair<uint64_t, uint64_t>> spans[2];
