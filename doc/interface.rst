@@ -9,7 +9,9 @@ pooled vector per bag. A completion record is written to a second ring once
 every output write of the job has its response. A scatter-add job runs the
 same arrays backwards. It adds a scaled gradient vector per bag into every
 table row that the bag names and writes the rows back in place over write
-channels of the two row managers.
+channels of the two row managers. An Adagrad job sums, for every row that
+it names, the gradients of the bags that read the row and applies one
+row-wise Adagrad step to the row and to its momentum, in place.
 
 This document specifies everything that is seen at the ports and registers. It
 is the reference for the testbench and the transaction-level model. Where the
@@ -86,8 +88,8 @@ Ports
    * - ``m0_aw*``, ``m0_w*``, ``m0_b*``, ``m1_aw*``, ``m1_w*``, ``m1_b*``
      - out/in
      - see below
-     - Row managers 0 and 1, AXI4 write channels, used by scatter-add jobs
-       only: ``awid`` (4), ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3),
+     - Row managers 0 and 1, AXI4 write channels, used by scatter-add and
+       Adagrad jobs only: ``awid`` (4), ``awaddr`` (48), ``awlen`` (8), ``awsize`` (3),
        ``awburst`` (2), ``awcache`` (4), ``awprot`` (3), ``awvalid``,
        ``awready``, ``wdata`` (512), ``wstrb`` (64), ``wlast``, ``wvalid``,
        ``wready``, ``bid`` (4), ``bresp`` (2), ``bvalid``, ``bready``.
@@ -567,9 +569,12 @@ Table descriptors
    * - 5
      - [2:0], [8]
      - Format (0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4), cacheable.
-   * - 6, 7
-     - 
-     - Reserved.
+   * - 6
+     - [31:0]
+     - Momentum base [31:0], used by Adagrad jobs only.
+   * - 7
+     - [15:0]
+     - Momentum base [47:32].
 
 Row *i* of a table starts at base + *i* x pitch. The table RAM is not reset.
 Software must write every table descriptor that a job names.
@@ -619,32 +624,42 @@ A job descriptor is 64 bytes.
      - Bits [9:0] table, [17:16] pooling (0 sum, 1 weighted sum, 2 mean, 3
        max), [19:18] output format (0 FP32, 1 FP16, 2 BF16), [20] 64-bit
        indices, [21] range rule (0 zero and flag, 1 abort job), [22] ``IRQ``
-       on completion, [23] operation (0 gather, 1 scatter-add). Other bits
-       must be zero.
+       on completion, [24:23] operation (0 gather, 1 scatter-add, 2
+       Adagrad). Other bits must be zero.
    * - 0x04
      - ``BAGS``
-     - Number of bags.
+     - Number of bags (Adagrad: number of gradient vectors).
    * - 0x08
      - ``INDEX_BASE``
      - Index array address (48 bits in a 64-bit field).
    * - 0x10
      - ``OFFSET_BASE``
-     - Offset array address.
+     - Offset array address (Adagrad: bag-number array address).
    * - 0x18
      - ``WEIGHT_BASE``
      - Weight array address, read in weighted-sum mode only.
    * - 0x20
      - ``OUTPUT_BASE``
-     - Address of the first output vector (scatter-add: the first gradient
-       vector).
+     - Address of the first output vector (scatter-add and Adagrad: the first
+       gradient vector).
    * - 0x28
      - ``OUTPUT_STRIDE``
-     - Bytes from one output vector to the next (scatter-add: gradient
-       vectors).
+     - Bytes from one output vector to the next (scatter-add and Adagrad:
+       gradient vectors).
    * - 0x2C
      - ``TAG``
      - Copied to the completion record.
    * - 0x30
+     - ``POSITIONS``
+     - Adagrad: number of positions in the index and bag-number arrays.
+       Ignored by other jobs.
+   * - 0x34
+     - ``LR``
+     - Adagrad: learning rate, FP32. Ignored by other jobs.
+   * - 0x38
+     - ``EPS``
+     - Adagrad: epsilon, FP32. Ignored by other jobs.
+   * - 0x3C
      - 
      - Reserved, ignored.
 
@@ -663,19 +678,22 @@ below without reading any array, when any check fails:
      - The table's dimension is 8 to 1,024.
    * - 2 format
      - The table's format is 0 to 4, and FP32, FP16 or BF16 in a scatter-add
-       job.
+       or Adagrad job.
    * - 3 align
      - Table base and pitch are multiples of 4, the pitch is at least the row
        size, the index and offset bases are multiples of the index width, the
        weight base (weighted sum only) is a multiple of 4, the output base and
        stride are multiples of 4, and the stride is at least the output vector
-       size.
+       size. In an Adagrad job the momentum base is a multiple of 4, and the
+       index and bag-number bases are multiples of the index width.
    * - 4 address
      - Bits [63:48] of every address field are zero, and base + rows x pitch
-       is below 2^48.
+       is below 2^48. In an Adagrad job the momentum base + 4 x rows is also
+       below 2^48.
    * - 5 mode
-     - The output format is 0 to 2, the reserved control bits are zero, and
-       a scatter-add job does not use max pooling.
+     - The output format is 0 to 2, the reserved control bits are zero, the
+       operation is 0 to 2, a scatter-add job does not use max pooling, and
+       an Adagrad job uses sum or weighted sum.
 
 A valid job of zero bags reads nothing and completes with status OK. The
 checks come first, so an invalid job of zero bags completes with status
@@ -876,8 +894,8 @@ A completion record is 32 bytes.
    * - 0x10
      - ``BAGS_WRITTEN``
      - Bags whose output vector was written, including bags whose write got an
-       error response. For a scatter-add job, the job's bag count when the
-       status is OK, OK_FLAGGED or WRITE_ERROR, and 0 otherwise.
+       error response. For a scatter-add or Adagrad job, the job's ``BAGS``
+       when the status is OK, OK_FLAGGED or WRITE_ERROR, and 0 otherwise.
    * - 0x14
      - 
      - Zero.
@@ -954,9 +972,12 @@ different units in one cycle are logged in an unspecified order.
    * - 8
      - Queue halted
      - The address of the failed transfer
+   * - 9
+     - Bag number out of range (Adagrad)
+     - The position
 
 Sources: 0 job engine, 1 index streamer, 2 port 0, 3 port 1, 4 output writer.
-Codes 1, 3 and 4 come from the index streamer, code 2 from the port that read
+Codes 1, 3, 4 and 9 come from the index streamer, code 2 from the port that read
 the row or gradient, code 6 from the output writer or, for a row write, from
 the port that wrote the row, and codes 5, 7 and 8 from the job engine.
 
@@ -1139,6 +1160,185 @@ other channel, so a request is denied while a row write is outstanding. A
 reset in the middle of a scatter-add job follows the reset rules above: the
 job ends without a record, row writes in flight are abandoned with the AXI
 subordinates' reset, and the table's contents are undefined.
+
+Adagrad jobs
+------------
+
+An Adagrad job (``CONTROL[24:23]`` = 2) is the row-wise Adagrad optimizer
+step of training, fused into the backward pass. For every table row that the
+job names it sums the gradients of the bags that read the row and applies one
+row-wise Adagrad step to the row and to the row's momentum, in place in
+memory. It uses the write channels, isolation and abort rules of scatter-add
+jobs. Gather and scatter-add jobs are not changed by it.
+
+Arrays and runs
+~~~~~~~~~~~~~~~
+
+The job has ``POSITIONS`` positions. Position *p* has the index at
+``INDEX_BASE`` + *p* x width, the bag number at ``OFFSET_BASE`` + *p* x width
+(both unsigned, of the index width) and, in weighted-sum mode, the FP32 weight
+at ``WEIGHT_BASE`` + 4 *p*. Software normally sorts the positions by index, as a
+training framework produces them, but the result is defined for any order.
+``BAGS`` is the number of gradient vectors. Bag *b*'s gradient vector *g_b*
+has dim elements at ``OUTPUT_BASE`` + *b* x ``OUTPUT_STRIDE`` in the format of
+``CONTROL[19:18]`` (FP32, FP16 or BF16). Only sum and weighted-sum pooling
+are allowed, and only FP32, FP16 and BF16 tables. Other choices make the
+descriptor invalid (cause bits 2 and 5). Software that wants the mean passes
+the weights 1 / *n_b*, rounded to FP32, in weighted-sum mode.
+
+The momentum array holds one FP32 value per row. Row *i*'s momentum is at the
+table's momentum base + 4 *i* (table descriptor words 6 and 7).
+
+An index at or beyond the table's row count is out of range and is removed
+before runs are formed. Under the zero rule it is flagged and logged (code 1)
+and has no other effect. Under the abort rule the job is aborted with status
+INDEX_ERROR. A run is a maximal sequence of consecutive remaining positions
+with the same index. Each run is one optimizer step of its row, so a row whose
+positions are not consecutive (unsorted input) gets one step per run, applied
+in position order.
+
+A position contributes unless its bag number is at or beyond ``BAGS`` or the
+read of its gradient vector returns SLVERR or DECERR. A position that does not
+contribute stays in its run and does not split it.
+
+Arithmetic
+~~~~~~~~~~
+
+For a run of row *r* with contributing positions *p* in position order, bag
+*b_p* and coefficient *c_p* (1.0 for sum, the position's FP32 weight for
+weighted sum), with the arithmetic rules of gather jobs (FP32, nearest even,
+subnormals kept, canonical NaN) and *D* the table's dimension:
+
+#. ``G[e] = +0``, then ``G[e] = fma(c_p, widen(g_bp[e]), G[e])`` for every
+   contributing position and every element *e* below *D*.
+#. Lane *l* (0 to 63) computes ``q_l = +0``, then
+   ``q_l = fma(G[64w + l], G[64w + l], q_l)`` for word *w* = 0, 1, ... while
+   64 *w* + *l* is below *D*. Lanes with no element keep +0.
+#. The lane sums are added by halves: ``q_l = q_l + q_(l+32)`` for *l* below
+   32, then the same with 16, 8, 4, 2 and 1. The sum *s* is ``q_0``.
+#. ``m' = m + s / D`` with two roundings (the quotient, then the sum), where
+   *m* is the row's momentum as read.
+#. ``d = sqrt(m') + eps`` with two roundings, and ``k = lr / d``.
+#. ``row_r[e] = narrow(fma(-k, G[e], widen(row_r[e])))`` for every element,
+   and the momentum becomes *m'*.
+
+``widen`` and ``narrow`` are the exact widening and the output conversion of
+scatter-add jobs. ``-k`` is *k* with its sign bit inverted. The square root is
+the IEEE 754 correctly rounded square root (the square root of -0 is -0, of a
+value below zero NaN). A run with no contributing position runs no step and
+leaves its row and its momentum unchanged, bit for bit. So does a failed run
+(below). The final table and momentum array depend only on the arrays, the
+table and the momentum array, never on memory timing.
+
+For a check against float64 arithmetic, verification uses the bound that the
+verification plan derives from these operations.
+
+Ports and ordering
+~~~~~~~~~~~~~~~~~~
+
+A run is handled by the port of its row, given by the parity of the index as
+in scatter-add jobs. For each run the port reads the row's momentum (one
+beat), the row and, for every contributing position whose bag number is below
+``BAGS``, the gradient vector *g_b* (one read per position, even when
+positions share a bag). It then writes the row and, after it, the momentum
+(one beat with a 4-byte strobe). The row's write bursts are split at 4 KB,
+and the first is issued only when the row's new value is complete.
+
+A run of a row whose previous run is still being written waits until both
+writes of that run have their last response, and then reads the row and the
+momentum again. Positions of one run are never merged with another run of the
+same row, even when the two runs follow each other in the port (a row *r*
+whose runs are separated by a run of a row on the other port). Reads and writes
+of a run are never looked up in the cache and never coalesce.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Zero rule
+     - Abort rule
+   * - Index at or beyond the row count
+     - Removed before runs are formed, flagged, logged (code 1, the index)
+     - Job aborted, status INDEX_ERROR, logged
+   * - Bag number at or beyond ``BAGS``
+     - The position does not contribute, no gradient read, flagged, logged
+       (code 9, the position)
+     - Job aborted, status INDEX_ERROR, logged
+   * - SLVERR or DECERR on a gradient read
+     - The position does not contribute, flagged, logged (code 2, gradient
+       address)
+     - Job aborted, status READ_ERROR, logged
+   * - SLVERR or DECERR on the row read or the momentum read of a run
+     - The run fails: its row and momentum are not written, every position of
+       the run is flagged, logged (code 2, the row address or the momentum
+       address)
+     - Job aborted, status READ_ERROR, logged
+   * - SLVERR or DECERR on a row write or a momentum write
+     - The job continues and, unless it is aborted, ends with status
+       WRITE_ERROR. One log entry per write with an error response on any of
+       its bursts (code 6, the row address or the momentum address). The
+       bytes written are then undefined.
+     - Same
+
+A position is flagged at most once, whatever the number of its causes, and
+every flagged position counts in ``FLAGGED_ROWS``. Read errors are reported
+when the read is released in the port's issue order, as in scatter-add jobs,
+and a read of a job that is already aborted at that point is discarded
+without a report.
+
+An abort of an Adagrad job, by software or by the abort rule, stops new reads
+and new row writes and drops the runs held in the ports. Reads already issued
+complete and their data is discarded. Once the first burst of a run's row
+write has been issued, the rest of the row and the momentum write are issued
+and completed too, even after the abort. After an aborted job, each row and
+its momentum hold the values after the same prefix of the row's runs in
+position order (possibly none, possibly all of them), never a partly written
+row and never a row without its momentum.
+
+Isolation, completion and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An Adagrad job runs alone and invalidates the cache and both coalescing
+windows in the cycle it starts, exactly as a scatter-add job does, and the
+rules for a job that never starts are the same. A valid Adagrad job of zero
+positions reads and writes nothing and commits at the descriptor check. A job
+with ``BAGS`` = 0 is valid, and every position of it is flagged (or aborts
+the job under the abort rule).
+
+The job commits only after every row and momentum write has its response.
+``BAGS_WRITTEN`` follows the scatter-add rule. ``COUNT_ROWS_WRITTEN`` counts
+one per run written, once the last response of both its row write and its
+momentum write has arrived. ``COUNT_BYTES`` counts every R beat of the job's
+array, momentum, row and gradient reads on the row managers, and
+``COUNT_STALLS`` counts the cycles in which a port had a momentum, row or
+gradient read to allocate that its reorder buffer did not take. Nothing is
+added to ``COUNT_HITS`` or ``COUNT_COALESCED``. The Q-Channel condition
+covers the momentum writes like every other write.
+
+Ordering between requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Two runs of one row
+     - Applied in position order by the row's port. The second reads the row
+       and the momentum only after the last responses of the first's writes.
+   * - The momentum words of two rows in one beat, on one port or on both
+     - Each write's strobe covers its own 4 bytes, so the order of the writes
+       is free. A read of the beat may see the other word in any state, and
+       those bytes are not used.
+   * - The row write and the momentum write of one run
+     - The row is written first, and the two may be outstanding together.
+       Both complete, even across an abort, once the row's first burst is
+       issued.
+   * - Momentum array, table rows, gradient vectors and arrays overlapping
+     - Undefined. Software must keep them apart.
 
 Hot-row cache and coalescing
 ----------------------------

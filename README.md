@@ -275,6 +275,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 
 | item | reason |
 |---|---|
+| Adagrad jobs not built | `doc/interface.rst` specifies Adagrad jobs (operation 2 in `CONTROL[24:23]`). The RTL does not implement them yet and completes such a descriptor with status INVALID (cause bit 5, a reserved control bit set). |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time. `mk_row_cache` with two ways (51,861 cells, 168 macros) is a missed target after three attempts. At 40% and 25% utilization it failed macro placement or stopped in global placement. With the core sized from its macros (280 um square, 28% utilization) it placed every macro and met setup at the slow corner after detailed placement with ideal clocks (+181.6 ps, fill-queue head to a data macro's address), then stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`, because the port delays were taken against an ideal clock while the tree adds about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros. That run is the best figure. `syn/constraint.sdc` now takes the cache's port delays against a virtual clock with 900 ps of source latency (`MK_PORT_LATENCY` in `syn/config.mk`), which after floorplan repair leaves +87.7 ps on the fill path, as before, and in an OpenSTA check of the placed ports outside make +395.4 ps on `port1_result_data`. The third attempt, on the same core with that constraint, stopped in timing-driven global placement after 76 minutes (GPL-0305, the step length diverged), and a trial run with `GPL_TIMING_DRIVEN=0` on the command line placed globally in 25 minutes but failed detailed placement (DPL-0036, buffers on the data macros' nets could not be legalized). The cache was not routed, and `make gate` did not run on it. A larger core or a lower `PLACE_DENSITY` for the cache is the next step. The units that were not laid out keep the figures of `make synth` before placement, so the fill path's setup margin (+87.1 ps) is confirmed after placement only by a clock tree built and timed with OpenSTA outside make (+169.5 ps). |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | No top-level test has run on a synthesized netlist, which the requirements ask of a release. `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The unit testbenches and the reset from X ran on the four routed unit netlists (`make gate`). The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
