@@ -197,7 +197,8 @@ module mk_index_streamer_former
 
   function automatic index_record_t make_record(logic [ROW_COUNT_WIDTH-1:0] row,
                                                 logic [31:0] weight, logic flagged, logic last);
-    return '{row: row, weight: weight, out_of_range: flagged, last: last, terminate: 1'b0};
+    return '{row: row, weight: weight, out_of_range: flagged, last: last, terminate: 1'b0,
+            drop: 1'b0, gradient: '0};
   endfunction
 
   localparam index_record_t TERMINATE_RECORD = '{
@@ -205,7 +206,9 @@ module mk_index_streamer_former
       weight: '0,
       out_of_range: 1'b0,
       last: 1'b1,
-      terminate: 1'b1
+      terminate: 1'b1,
+      drop: 1'b0,
+      gradient: '0
   };
 
   logic [1:0] take;

@@ -85,7 +85,9 @@ module mk_index_streamer_scatter
       weight: '0,
       out_of_range: 1'b0,
       last: 1'b1,
-      terminate: 1'b1
+      terminate: 1'b1,
+      drop: 1'b0,
+      gradient: '0
   };
 
   // port signals as arrays
@@ -392,7 +394,9 @@ module mk_index_streamer_scatter
               weight: lane0_here ? stage_q.coefficient[0] : stage_q.coefficient[1],
               out_of_range: 1'b0,
               last: stage_q.bag_end && !(lane0_here && lane1_here),
-              terminate: 1'b0
+              terminate: 1'b0,
+              drop: 1'b0,
+              gradient: '0
           },
           first: !seen[port]
       };
@@ -402,7 +406,9 @@ module mk_index_streamer_scatter
               weight: stage_q.coefficient[1],
               out_of_range: 1'b0,
               last: stage_q.bag_end,
-              terminate: 1'b0
+              terminate: 1'b0,
+              drop: 1'b0,
+              gradient: '0
           },
           first: 1'b0
       };

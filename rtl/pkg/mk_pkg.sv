@@ -38,6 +38,7 @@ package mk_pkg;
   localparam int unsigned BAG_COUNT_WIDTH = 25;
   localparam int unsigned INDEX_WIDTH = 64;
   localparam int unsigned MAX_RING_LOG2 = 16;
+  localparam int unsigned POSITION_COUNT_WIDTH = 32;
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
   typedef logic [SEQ_WIDTH-1:0] seq_t;
@@ -107,14 +108,18 @@ package mk_pkg;
   typedef logic [GRADIENT_WORD_WIDTH-1:0] gradient_word_t;
 
   // reorder-buffer entry kinds; a join carries no beats and travels as a zero row
-  typedef enum logic [1:0] {
-    ENTRY_GATHER = 2'd0,
-    ENTRY_GRADIENT = 2'd1,
-    ENTRY_OPEN = 2'd2,
-    ENTRY_JOIN = 2'd3
+  typedef enum logic [2:0] {
+    ENTRY_GATHER = 3'd0,
+    ENTRY_GRADIENT = 3'd1,
+    ENTRY_OPEN = 3'd2,
+    ENTRY_JOIN = 3'd3,
+    ENTRY_MOMENTUM = 3'd4,
+    ENTRY_PARK = 3'd5,
+    ENTRY_RUN_GRADIENT = 3'd6
   } entry_kind_e;
 
-  // scatter fields carried from the update table to the reduction datapath
+  // scatter fields carried from the update table to the reduction datapath; in an adagrad job
+  // gradient names the run's parking slot
   typedef struct packed {
     entry_kind_e kind;
     destination_t destination;
@@ -156,6 +161,7 @@ package mk_pkg;
     dim_t dim;
     row_format_e format;
     logic cacheable;
+    address_t momentum_base;
   } table_desc_t;
 
   localparam int unsigned TABLE_DESC_WIDTH = $bits(table_desc_t);
@@ -173,6 +179,9 @@ package mk_pkg;
   localparam int unsigned JOB_WORD_OUTPUT_HI = 9;
   localparam int unsigned JOB_WORD_STRIDE = 10;
   localparam int unsigned JOB_WORD_TAG = 11;
+  localparam int unsigned JOB_WORD_POSITIONS = 12;
+  localparam int unsigned JOB_WORD_LR = 13;
+  localparam int unsigned JOB_WORD_EPS = 14;
 
   // job control word fields
   localparam int unsigned JOB_CONTROL_TABLE_LSB = 0;
@@ -182,6 +191,7 @@ package mk_pkg;
   localparam int unsigned JOB_CONTROL_RANGE_BIT = 21;
   localparam int unsigned JOB_CONTROL_IRQ_BIT = 22;
   localparam int unsigned JOB_CONTROL_SCATTER_BIT = 23;
+  localparam int unsigned JOB_CONTROL_ADAGRAD_BIT = 24;
 
   // job as held in a job slot
   typedef struct packed {
@@ -193,6 +203,7 @@ package mk_pkg;
     range_rule_e range_rule;
     logic irq_on_completion;
     logic scatter;
+    logic adagrad;
     logic [BAG_NUMBER_WIDTH-1:0] bags;
     address_t index_base;
     address_t offset_base;
@@ -200,7 +211,15 @@ package mk_pkg;
     address_t output_base;
     logic [31:0] output_stride;
     logic [31:0] tag;
+    logic [POSITION_COUNT_WIDTH-1:0] positions;
+    logic [31:0] learning_rate;
+    logic [31:0] epsilon;
   } job_t;
+
+  // scatter-add and adagrad jobs write table rows, run alone and bypass the cache
+  function automatic logic writes_rows(job_t job);
+    return job.scatter || job.adagrad;
+  endfunction
 
   // completion status codes
   typedef enum logic [3:0] {
@@ -246,7 +265,8 @@ package mk_pkg;
     LOG_INVALID = 4'd5,
     LOG_WRITE = 4'd6,
     LOG_ABORT = 4'd7,
-    LOG_RING = 4'd8
+    LOG_RING = 4'd8,
+    LOG_BAG_RANGE = 4'd9
   } log_code_e;
 
   typedef struct packed {
@@ -328,6 +348,8 @@ package mk_pkg;
   localparam int unsigned TABLE_WORD_ROWS_HI = 3;
   localparam int unsigned TABLE_WORD_SHAPE = 4;
   localparam int unsigned TABLE_WORD_FORMAT = 5;
+  localparam int unsigned TABLE_WORD_MOMENTUM_LO = 6;
+  localparam int unsigned TABLE_WORD_MOMENTUM_HI = 7;
 
   // interrupt causes
   localparam int unsigned IRQ_COMPLETION = 0;
@@ -367,13 +389,17 @@ package mk_pkg;
     logic stream_end;
   } bag_header_t;
 
-  // index record from the index streamer to a port
+  // index record from the index streamer to a port; in an adagrad job a record is one position,
+  // weight is its coefficient, last marks the last position of a run and drop a bag number at or
+  // past the job's bags
   typedef struct packed {
     logic [ROW_COUNT_WIDTH-1:0] row;
     logic [31:0] weight;
     logic out_of_range;
     logic last;
     logic terminate;
+    logic drop;
+    address_t gradient;
   } index_record_t;
 
   // bag opened in the accumulator
@@ -441,13 +467,17 @@ package mk_pkg;
     address_t address;
   } close_request_t;
 
-  // closed row from the reduction datapath to the row writer, followed by its words
+  // closed row from the reduction datapath to the row writer, followed by its words; an adagrad
+  // run then writes its momentum
   typedef struct packed {
     slot_t slot;
     closing_t closing;
     address_t address;
     word_count_t words;
     logic failed;
+    logic momentum_valid;
+    address_t momentum_address;
+    logic [31:0] momentum;
   } row_drain_t;
 
   // the port of a row in a scatter-add job: parity of the index

@@ -120,7 +120,10 @@ module mk_reduce_rows
           closing: queue_head.closing,
           address: queue_head.address,
           words: queue_head.words,
-          failed: failed[queue_head.destination] || !updated[queue_head.destination]
+          failed: failed[queue_head.destination] || !updated[queue_head.destination],
+          momentum_valid: 1'b0,
+          momentum_address: '0,
+          momentum: '0
       };
       next_word <= queue_head.base;
       last_groups <= group_mask_t'((2 * LANE_GROUPS)'(2) << last_group) - group_mask_t'(1);
