@@ -10,7 +10,15 @@ interface mk_update_status_if;
   logic written_valid;
   closing_t written_closing;
 
-  modport datapath(output occurrence_valid, output occurrence_destination, output occurrence_bag_end);
+  // one pulse per adagrad run once its parked row is no longer read, in close order
+  logic park_free;
+
+  modport datapath(
+      output occurrence_valid,
+      output occurrence_destination,
+      output occurrence_bag_end,
+      output park_free
+  );
 
   modport writer(output written_valid, output written_closing);
 
@@ -19,7 +27,8 @@ interface mk_update_status_if;
       input occurrence_destination,
       input occurrence_bag_end,
       input written_valid,
-      input written_closing
+      input written_closing,
+      input park_free
   );
 
 endinterface

@@ -457,7 +457,8 @@ package mk_pkg;
     logic empty;
   } drain_bag_t;
 
-  // closed destination from the update table to the reduction datapath
+  // closed destination from the update table to the reduction datapath; an adagrad run also
+  // names its parking slot and its momentum word
   typedef struct packed {
     slot_t slot;
     destination_t destination;
@@ -465,6 +466,9 @@ package mk_pkg;
     acc_word_t base;
     word_count_t words;
     address_t address;
+    logic adagrad;
+    gradient_word_t park;
+    address_t momentum_address;
   } close_request_t;
 
   // closed row from the reduction datapath to the row writer, followed by its words; an adagrad
