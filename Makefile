@@ -99,7 +99,7 @@ mutants:
 
 model:
 	@mkdir -p $(BUILD)/model
-	@$(STEP_START); set -e; for name in read_protocol pipeline update_protocol update_pipeline; do \
+	@$(STEP_START); set -e; for name in read_protocol pipeline update_protocol update_pipeline run_protocol run_pipeline; do \
 	  rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$$name.c model/$$name.m; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || { tail -30 $(BUILD)/model/$$name.log; exit 1; }; \

@@ -93,6 +93,7 @@ var
   taken: position_count_t;
   pending: boolean;
   stream_ended: boolean;
+  abortable: boolean;
   aborted: boolean;
 
   destinations: array [destination_t] of destination_rec_t;
@@ -310,38 +311,44 @@ begin
   write_count := write_count + 1;
 end;
 
-startstate
-begin
-  for r: row_t do
-    row_memory[r] := NONE;
-    momentum_memory[r] := NONE;
-  end;
-  neighbour_momentum := NONE;
-  neighbour_phase := NEIGHBOUR_IDLE;
+-- Software may abort only a job chosen as abortable at its start, so that a job that no abort
+-- rescues shows a deadlock as a state with no rule enabled.
 
-  undefine stream;
-  for p: position_t do
-    fate[p] := UNDECIDED;
-    run_fate[p] := RUN_UNDECIDED;
-  end;
-  taken := 0;
-  pending := false;
-  stream_ended := false;
-  aborted := false;
+ruleset may_abort: boolean do
+  startstate
+  begin
+    abortable := may_abort;
+    for r: row_t do
+      row_memory[r] := NONE;
+      momentum_memory[r] := NONE;
+    end;
+    neighbour_momentum := NONE;
+    neighbour_phase := NEIGHBOUR_IDLE;
 
-  undefine destinations;
-  for d: destination_t do
-    destinations[d].state := FREE;
-    destinations[d].in_flight := 0;
+    undefine stream;
+    for p: position_t do
+      fate[p] := UNDECIDED;
+      run_fate[p] := RUN_UNDECIDED;
+    end;
+    taken := 0;
+    pending := false;
+    stream_ended := false;
+    aborted := false;
+
+    undefine destinations;
+    for d: destination_t do
+      destinations[d].state := FREE;
+      destinations[d].in_flight := 0;
+    end;
+    undefine closes;
+    close_count := 0;
+    undefine closing;
+    closing_count := 0;
+    undefine entries;
+    entry_count := 0;
+    undefine writes;
+    write_count := 0;
   end;
-  undefine closes;
-  close_count := 0;
-  undefine closing;
-  closing_count := 0;
-  undefine entries;
-  entry_count := 0;
-  undefine writes;
-  write_count := 0;
 end;
 
 -- the stream, one position at a time, each run whole and its last position marked
@@ -441,6 +448,8 @@ ruleset e: entry_t; failed: boolean do
     cover e > 0 & !entries[0].complete "read answered ahead of an older one";
     cover entries[e].kind = MOMENTUM & exists w: write_t do w < write_count & writes[w].kind = MOMENTUM end
       "momentum read beside an outstanding momentum write in its beat";
+    cover entries[e].kind = ROW & exists w: write_t do w < write_count & writes[w].kind = ROW end
+      "row read beside an outstanding row write in its beat";
     r := row_of(entries[e].position);
     entries[e].complete := true;
     entries[e].failed := failed;
@@ -668,7 +677,7 @@ end;
 -- software, or a read error under the abort rule
 
 rule "abort"
-  !aborted & taken > 0 & !port_idle()
+  abortable & !aborted & taken > 0 & !port_idle()
 ==>
 begin
   cover exists c: closing_t do c < closing_count & closing[c].momentum_waiting end
@@ -679,62 +688,65 @@ end;
 
 -- Every rule but this one moves the job forward, so a state with nothing enabled is a deadlock.
 -- The next job starts from a clean memory, because jobs are independent here.
-rule "job done"
-  (stream_ended | aborted) & !pending & port_idle()
-  & neighbour_phase != NEIGHBOUR_READING & neighbour_phase != NEIGHBOUR_WRITING
-==>
-begin
-  for r: row_t do
-    assert row_memory[r] = momentum_memory[r] "row and momentum hold different prefixes of their runs";
-    if row_memory[r] != NONE then
-      assert row_memory[r] < taken & stream[row_memory[r]].first = row_memory[r]
-             & row_of(row_memory[r]) = r & run_fate[row_memory[r]] = STEPPED
-        "row holds a run that was not stepped";
-    end;
-    if !aborted then
-      assert row_memory[r] = stepped_last(r) "row lacks its last stepped run";
-    end;
-  end;
-  for p: position_t do
-    if p < taken & stream[p].first = p & run_fate[p] = STEPPED then
-      assert exists q: position_t do q < taken & stream[q].first = p & fate[q] = APPLIED end
-        "run stepped without a contributing position";
-    end;
-    if p < taken & !aborted then
-      assert fate[p] != UNDECIDED "position never applied or dropped";
-      if stream[p].first = p then
-        assert run_fate[p] != RUN_UNDECIDED "run never decided";
+ruleset may_abort: boolean do
+  rule "job done"
+    (stream_ended | aborted) & !pending & port_idle()
+    & neighbour_phase != NEIGHBOUR_READING & neighbour_phase != NEIGHBOUR_WRITING
+  ==>
+  begin
+    for r: row_t do
+      assert row_memory[r] = momentum_memory[r] "row and momentum hold different prefixes of their runs";
+      if row_memory[r] != NONE then
+        assert row_memory[r] < taken & stream[row_memory[r]].first = row_memory[r]
+               & row_of(row_memory[r]) = r & run_fate[row_memory[r]] = STEPPED
+          "row holds a run that was not stepped";
+      end;
+      if !aborted then
+        assert row_memory[r] = stepped_last(r) "row lacks its last stepped run";
       end;
     end;
-  end;
-  if neighbour_phase = NEIGHBOUR_DONE then
-    assert neighbour_momentum = 0 "other port's momentum lost";
-  else
-    assert neighbour_momentum = NONE "other port's momentum changed by this port";
-  end;
-  cover !aborted & exists p: position_t do p < taken & fate[p] = DROPPED end
-    "job completed with a dropped position";
-  cover aborted & exists r: row_t do row_memory[r] != NONE end "aborted job left a written row";
-  cover !aborted & exists p: position_t do exists q: position_t do
-      p < q & q < taken & stream[p].first = p & stream[q].first = q & row_of(p) = row_of(q)
-      & run_fate[p] = STEPPED & run_fate[q] = STEPPED
-    end end
-    "row stepped by two runs";
+    for p: position_t do
+      if p < taken & stream[p].first = p & run_fate[p] = STEPPED then
+        assert exists q: position_t do q < taken & stream[q].first = p & fate[q] = APPLIED end
+          "run stepped without a contributing position";
+      end;
+      if p < taken & !aborted then
+        assert fate[p] != UNDECIDED "position never applied or dropped";
+        if stream[p].first = p then
+          assert run_fate[p] != RUN_UNDECIDED "run never decided";
+        end;
+      end;
+    end;
+    if neighbour_phase = NEIGHBOUR_DONE then
+      assert neighbour_momentum = 0 "other port's momentum lost";
+    else
+      assert neighbour_momentum = NONE "other port's momentum changed by this port";
+    end;
+    cover !aborted & exists p: position_t do p < taken & fate[p] = DROPPED end
+      "job completed with a dropped position";
+    cover aborted & exists r: row_t do row_memory[r] != NONE end "aborted job left a written row";
+    cover !aborted & exists p: position_t do exists q: position_t do
+        p < q & q < taken & stream[p].first = p & stream[q].first = q & row_of(p) = row_of(q)
+        & run_fate[p] = STEPPED & run_fate[q] = STEPPED
+      end end
+      "row stepped by two runs";
 
-  for r: row_t do
-    row_memory[r] := NONE;
-    momentum_memory[r] := NONE;
+    for r: row_t do
+      row_memory[r] := NONE;
+      momentum_memory[r] := NONE;
+    end;
+    neighbour_momentum := NONE;
+    neighbour_phase := NEIGHBOUR_IDLE;
+    undefine stream;
+    for p: position_t do
+      fate[p] := UNDECIDED;
+      run_fate[p] := RUN_UNDECIDED;
+    end;
+    taken := 0;
+    stream_ended := false;
+    abortable := may_abort;
+    aborted := false;
   end;
-  neighbour_momentum := NONE;
-  neighbour_phase := NEIGHBOUR_IDLE;
-  undefine stream;
-  for p: position_t do
-    fate[p] := UNDECIDED;
-    run_fate[p] := RUN_UNDECIDED;
-  end;
-  taken := 0;
-  stream_ended := false;
-  aborted := false;
 end;
 
 -- properties
