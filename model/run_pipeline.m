@@ -236,6 +236,7 @@ begin
           captured.closing := k;
         end;
       end;
+      cover compare.first & captured.closing_hit & !captured.same "new run compared against an older close";
     end;
   end;
 
@@ -277,13 +278,17 @@ begin
       -- closed that row's last run in the cycle this position was compared, so the forward
       -- names the closing entry it took.
       if action.first then
+        assert !action.hit | action.same "run starts while an older run of its row is open";
+        if action.hit then
+          action.hit := false;
+          undefine action.destination;
+        end;
         if action.same then
           cover !action.closing_hit "new run waits on the close made in its compare cycle";
           action.closing_hit := true;
           action.closing := last_closing;
           action.same := false;
         end;
-        cover action.closing_hit "new run waits on an older close";
         waits := action.closing_hit;
         if waits then
           waits := closings[action.closing].valid;
