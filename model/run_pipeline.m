@@ -236,7 +236,8 @@ begin
           captured.closing := k;
         end;
       end;
-      cover compare.first & captured.closing_hit & !captured.same "new run compared against an older close";
+      cover compare.first & captured.closing_hit & !captured.same
+        "new run compared against an older close";
     end;
   end;
 
@@ -302,7 +303,8 @@ begin
           f := free_destination();
           c := free_closing();
           cover f = DESTINATIONS "run waits for a free destination";
-          cover f != DESTINATIONS & action.last & c = CLOSINGS "run of one position waits for a closing entry";
+          cover f != DESTINATIONS & action.last & c = CLOSINGS
+            "run of one position waits for a closing entry";
           if f != DESTINATIONS & (!action.last | c != CLOSINGS) then
             undefine destinations[f];
             destinations[f].state := OPENED;

@@ -212,7 +212,8 @@ var
 begin
   found := NONE;
   for q: position_t do
-    if q < run & q < taken & stream[q].first = q & row_of(q) = row_of(run) & run_fate[q] = STEPPED then
+    if q < run & q < taken & stream[q].first = q & row_of(q) = row_of(run)
+       & run_fate[q] = STEPPED then
       found := q;
     end;
   end;
@@ -397,7 +398,8 @@ begin
   d := free_destination();
   r := row_of(current());
   assert open_destination(r) = DESTINATIONS "run starts while its row is open";
-  assert !writing(ROW, r) & !writing(MOMENTUM, r) "row or momentum read while its write is outstanding";
+  assert !writing(ROW, r) & !writing(MOMENTUM, r)
+    "row or momentum read while its write is outstanding";
   cover exists q: position_t do q < current() & row_of(q) = r end "row read again for a later run";
 
   undefine destinations[d];
@@ -446,7 +448,8 @@ ruleset e: entry_t; failed: boolean do
     r: row_t;
   begin
     cover e > 0 & !entries[0].complete "read answered ahead of an older one";
-    cover entries[e].kind = MOMENTUM & exists w: write_t do w < write_count & writes[w].kind = MOMENTUM end
+    cover entries[e].kind = MOMENTUM
+          & exists w: write_t do w < write_count & writes[w].kind = MOMENTUM end
       "momentum read beside an outstanding momentum write in its beat";
     cover entries[e].kind = ROW & exists w: write_t do w < write_count & writes[w].kind = ROW end
       "row read beside an outstanding row write in its beat";
@@ -575,13 +578,16 @@ begin
            (q >= run & q < taken & stream[q].first = run) -> fate[q] != UNDECIDED
          end
     "optimizer ahead of a step of its run";
-  assert destinations[d].sum = contributed_in(run) "sum lacks a step of its run or holds another one";
+  assert destinations[d].sum = contributed_in(run)
+    "sum lacks a step of its run or holds another one";
   assert forall q: position_t do
            (q < run & stream[q].first = q & row_of(q) = r) -> run_fate[q] != RUN_UNDECIDED
          end
     "run stepped ahead of an older run of its row";
-  assert destinations[d].parked = stepped_before(run) "row read lacks an older run or holds another one";
-  assert destinations[d].momentum = stepped_before(run) "momentum read lacks an older run or holds another one";
+  assert destinations[d].parked = stepped_before(run)
+    "row read lacks an older run or holds another one";
+  assert destinations[d].momentum = stepped_before(run)
+    "momentum read lacks an older run or holds another one";
 
   run_fate[run] := STEPPED;
   issue_write(ROW, r, run);
@@ -695,7 +701,8 @@ ruleset may_abort: boolean do
   ==>
   begin
     for r: row_t do
-      assert row_memory[r] = momentum_memory[r] "row and momentum hold different prefixes of their runs";
+      assert row_memory[r] = momentum_memory[r]
+        "row and momentum hold different prefixes of their runs";
       if row_memory[r] != NONE then
         assert row_memory[r] < taken & stream[row_memory[r]].first = row_memory[r]
                & row_of(row_memory[r]) = r & run_fate[row_memory[r]] = STEPPED
