@@ -1244,9 +1244,12 @@ positions share a bag). It then writes the row and, after it, the momentum
 (one beat with a 4-byte strobe). The row's write bursts are split at 4 KB,
 and the first is issued only when the row's new value is complete.
 
-A run of a row whose previous run is still being written waits until both
-writes of that run have their last response, and then reads the row and the
-momentum again. Positions of one run are never merged with another run of the
+A run issues its momentum read, then its row read, then the gradient reads
+of its positions in position order. A run that fails or has no contributing
+position writes nothing and ends without waiting for any write response. A run
+of a row whose previous run is still being written waits until both writes of
+that run have their last response, and then reads the row and the momentum
+again. Positions of one run are never merged with another run of the
 same row, even when the two runs follow each other in the port (a row *r*
 whose runs are separated by a run of a row on the other port). Reads and writes
 of a run are never looked up in the cache and never coalesce.
