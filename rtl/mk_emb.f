@@ -36,6 +36,11 @@ rtl/fp/mk_fp_narrow.sv
 rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_round.sv
 rtl/fp/mk_fp_widen.sv
+rtl/fp/mk_fp_add.sv
+rtl/fp/mk_fp_sqrt.sv
+rtl/fp/mk_fp_quotient.sv
+rtl/fp/mk_opt_fold.sv
+rtl/fp/mk_opt_scalar.sv
 rtl/cache/mk_row_cache_replace.sv
 rtl/cache/mk_row_cache_state.sv
 rtl/cache/mk_row_cache_fill_queue.sv

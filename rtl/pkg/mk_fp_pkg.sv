@@ -29,6 +29,14 @@ package mk_fp_pkg;
   localparam int DEQUANT_LATENCY = 3;
   localparam int DIVIDE_LATENCY = 15;
   localparam int NARROW_LATENCY = 0;
+  localparam int ADD_LATENCY = 4;
+  localparam int SQRT_LATENCY = 15;
+  localparam int QUOTIENT_LATENCY = 15;
+
+  // fold tree and scalar path, from the accepting cycle to result_valid
+  localparam int FOLD_LATENCY = 9 + 6 * ADD_LATENCY;
+  localparam int SCALAR_LATENCY = DIVIDE_LATENCY + ADD_LATENCY + SQRT_LATENCY + ADD_LATENCY +
+      QUOTIENT_LATENCY;
 
   typedef struct packed {
     logic sign;
