@@ -37,6 +37,7 @@ rtl/fp/mk_fp_normalize.sv
 rtl/fp/mk_fp_round.sv
 rtl/fp/mk_fp_widen.sv
 rtl/fp/mk_fp_add.sv
+rtl/fp/mk_fp_sqrt_step.sv
 rtl/fp/mk_fp_sqrt.sv
 rtl/fp/mk_fp_quotient.sv
 rtl/fp/mk_opt_fold.sv
