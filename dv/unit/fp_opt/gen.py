@@ -230,6 +230,9 @@ def fold_vectors(rng):
             # one large lane and a run of small ones that only matter through rounding
             lanes = [pack(0, scale - 24, rng.getrandbits(23)) for _ in range(LANES)]
             lanes[rng.randrange(LANES)] = pack(0, scale, rng.getrandbits(23))
+        if pick == 3:
+            # zeros of both signs, so the sign of an all-zero fold shows which adds ran
+            lanes = [rng.choice([0x80000000, 0x80000000, 0x80000000, 0]) for _ in range(LANES)]
         text = " ".join(f"{lane:08x}" for lane in lanes)
         yield f"{groups:02x} {fold(lanes, groups):08x} {text}"
 

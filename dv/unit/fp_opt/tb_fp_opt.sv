@@ -334,6 +334,7 @@ module tb_fp_opt;
   initial begin : scalar_stream
     int file;
     int checked;
+    int following_checked;
     int issued;
     logic done;
     logic [31:0] s;
@@ -351,6 +352,7 @@ module tb_fp_opt;
     wait (rst_n === 1'b1);
     file = open_vectors("scalar");
     checked = 0;
+    following_checked = 0;
     issued = 0;
     done = 1'b0;
     while (!done || step_queue.size() != 0) begin
@@ -365,8 +367,7 @@ module tb_fp_opt;
       end else if (step_queue.size() != 0 && step_queue[0].due == cycle) begin
         $fatal(1, "scalar: no result for %s", step_queue[0].operands);
       end
-      check_due("scalar m'", following_queue, scalar_momentum_next, checked);
-      checked--;
+      check_due("scalar m'", following_queue, scalar_momentum_next, following_checked);
       check_due("scalar k", step_queue, scalar_step, checked);
       scalar_valid <= 1'b0;
       scalar_s <= $urandom;
