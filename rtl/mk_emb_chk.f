@@ -26,5 +26,6 @@ rtl/port/mk_row_addr_chk.sv
 rtl/port/mk_update_table_chk.sv
 rtl/port/mk_unpack_chk.sv
 rtl/port/mk_row_writer_chk.sv
+rtl/fp/mk_opt_fold_chk.sv
 rtl/cache/mk_row_cache_chk.sv
 rtl/top/mk_emb_power_chk.sv

@@ -97,7 +97,7 @@ module mk_opt_fold
   logic final_pass;
 
   assign final_pass = pass == last_pass(hold_span);
-  assign ready = !busy || final_pass;
+  assign ready = rst_n && (!busy || final_pass);
   assign accept = valid && ready;
 
   always_ff @(posedge clk) begin
@@ -177,7 +177,7 @@ module mk_opt_fold
 
   // fold ages
   logic [FOLD_LATENCY:1] age_valid;
-  span_e age_span[1:FOLD_LATENCY];
+  span_e [FOLD_LATENCY:1] age_span;
   logic [TAG_WIDTH-1:0] age_tag[1:FOLD_LATENCY];
 
   always_ff @(posedge clk) begin
@@ -214,6 +214,7 @@ module mk_opt_fold
 
   // tail adder, its four uses never meet in one cycle
   logic quarter_add;
+  logic low_half_add;
   logic high_half_add;
   logic whole_add;
   logic [31:0] first_pair;
@@ -224,6 +225,7 @@ module mk_opt_fold
   logic [31:0] tail_out;
 
   assign quarter_add = age_valid[QUARTER_AGE] && age_span[QUARTER_AGE] == SPAN_32;
+  assign low_half_add = age_valid[LOW_HALF_AGE] && age_span[LOW_HALF_AGE] == SPAN_64;
   assign high_half_add = age_valid[HIGH_HALF_AGE] && age_span[HIGH_HALF_AGE] == SPAN_64;
   assign whole_add = age_valid[WHOLE_AGE] && age_span[WHOLE_AGE] == SPAN_64;
 
@@ -239,10 +241,14 @@ module mk_opt_fold
     end
   end
 
+  // idle operands are held at zero to save power
   always_comb begin
     if (quarter_add) begin
       tail_a = first_pair;
       tail_b = second_pair;
+    end else if (low_half_add) begin
+      tail_a = first_pair;
+      tail_b = pair_out;
     end else if (high_half_add) begin
       tail_a = second_pair;
       tail_b = pair_out;
@@ -250,9 +256,8 @@ module mk_opt_fold
       tail_a = low_half;
       tail_b = tail_out;
     end else begin
-      // low half of a full fold
-      tail_a = first_pair;
-      tail_b = pair_out;
+      tail_a = '0;
+      tail_b = '0;
     end
   end
 

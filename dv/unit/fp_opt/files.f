@@ -11,3 +11,4 @@ rtl/fp/mk_fp_sqrt.sv
 rtl/fp/mk_fp_quotient.sv
 rtl/fp/mk_opt_fold.sv
 rtl/fp/mk_opt_scalar.sv
+rtl/fp/mk_opt_fold_chk.sv

@@ -241,10 +241,10 @@ module tb_fp_opt;
   end
 
   // fold tree
-  function automatic int fold_interval(group_mask_t groups);
-    if (groups[LANE_GROUPS-1:4] != '0) return 8;
-    if (groups[3:2] != '0) return 4;
-    if (groups[1]) return 2;
+  function automatic int fold_interval(logic [LANE_GROUPS-1:1] upper);
+    if (upper[LANE_GROUPS-1:4] != '0) return 8;
+    if (upper[3:2] != '0) return 4;
+    if (upper[1]) return 2;
     return 1;
   endfunction
 
@@ -300,7 +300,7 @@ module tb_fp_opt;
         queue.push_back('{cycle + longint'(FOLD_LATENCY), expected,
                         $sformatf("groups %h, fold %0d", fold_groups, accepted)});
         last_accept   = cycle;
-        last_interval = fold_interval(fold_groups);
+        last_interval = fold_interval(fold_groups[LANE_GROUPS-1:1]);
         offered_since = 1'b1;
         accepted++;
         loaded = 1'b0;
@@ -397,6 +397,8 @@ module tb_fp_opt;
         end
       end
     end
+    if (following_checked != checked)
+      $fatal(1, "scalar: %0d m' and %0d k checked", following_checked, checked);
     finish_unit("scalar", checked);
   end
 
