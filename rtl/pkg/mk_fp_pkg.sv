@@ -33,10 +33,13 @@ package mk_fp_pkg;
   localparam int SQRT_LATENCY = 15;
   localparam int QUOTIENT_LATENCY = 15;
 
-  // fold tree and scalar path, from the accepting cycle to result_valid
+  // Fold tree and scalar path, from the accepting cycle to result_valid. The top level does not
+  // hold the optimizer unit yet, so its lint sees these unused.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int FOLD_LATENCY = 9 + 6 * ADD_LATENCY;
   localparam int SCALAR_LATENCY = DIVIDE_LATENCY + ADD_LATENCY + SQRT_LATENCY + ADD_LATENCY +
       QUOTIENT_LATENCY;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
     logic sign;
