@@ -12,9 +12,14 @@ module tb_fp_opt;
   // the fold tree is offered back to back in stretches of this many folds, then at random
   localparam int FOLD_STRETCH = 400;
 
+  // reset in mid-traffic after this many folds, for RESET_CYCLES cycles
+  localparam int RESET_FOLD = 3000;
+  localparam int RESET_CYCLES = 3;
+
   typedef struct {
     longint due;
     logic [31:0] expected;
+    logic [TAG_WIDTH-1:0] tag;
     string operands;
   } pending_t;
 
@@ -26,6 +31,7 @@ module tb_fp_opt;
   string directory;
   int seed;
   int finished;
+  int folds_accepted;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -172,7 +178,8 @@ module tb_fp_opt;
       end else if ($fscanf(file, "%h %h %h\n", a, b, expected) == 3) begin
         add_a <= a;
         add_b <= b;
-        queue.push_back('{cycle + longint'(ADD_LATENCY) + 1, expected, $sformatf("%h, %h", a, b)});
+        queue.push_back('{cycle + longint'(ADD_LATENCY) + 1, expected, '0, $sformatf("%h, %h", a, b)
+                        });
       end else begin
         done = 1'b1;
       end
@@ -200,7 +207,8 @@ module tb_fp_opt;
         sqrt_operand <= $urandom;
       end else if ($fscanf(file, "%h %h\n", operand, expected) == 2) begin
         sqrt_operand <= operand;
-        queue.push_back('{cycle + longint'(SQRT_LATENCY) + 1, expected, $sformatf("%h", operand)});
+        queue.push_back('{cycle + longint'(SQRT_LATENCY) + 1, expected, '0, $sformatf("%h", operand)
+                        });
       end else begin
         done = 1'b1;
       end
@@ -231,7 +239,7 @@ module tb_fp_opt;
       end else if ($fscanf(file, "%h %h %h\n", dividend, divisor, expected) == 3) begin
         quotient_dividend <= dividend;
         quotient_divisor  <= divisor;
-        queue.push_back('{cycle + longint'(QUOTIENT_LATENCY) + 1, expected,
+        queue.push_back('{cycle + longint'(QUOTIENT_LATENCY) + 1, expected, '0,
                         $sformatf("%h, %h", dividend, divisor)});
       end else begin
         done = 1'b1;
@@ -277,13 +285,21 @@ module tb_fp_opt;
     while (!done || queue.size() != 0) begin
       @(posedge clk);
 
+      // a reset drops every fold in flight, and the one offered stays offered
+      if (!rst_n) begin
+        if (fold_ready) $fatal(1, "fold: ready in reset");
+        queue.delete();
+        offered_since = 1'b0;
+        continue;
+      end
+
       // results, exactly FOLD_LATENCY cycles after the handshake
       if (fold_result_valid) begin
         if (queue.size() == 0 || queue[0].due != cycle) begin
           $fatal(1, "fold: result %h tag %h with none due", fold_result, fold_result_tag);
         end
-        if (fold_result_tag !== TAG_WIDTH'(checked)) begin
-          $fatal(1, "fold: tag %h, expected %h", fold_result_tag, TAG_WIDTH'(checked));
+        if (fold_result_tag !== queue[0].tag) begin
+          $fatal(1, "fold: tag %h, expected %h", fold_result_tag, queue[0].tag);
         end
       end
       if (queue.size() != 0 && queue[0].due == cycle && !fold_result_valid) begin
@@ -297,12 +313,13 @@ module tb_fp_opt;
           $fatal(1, "fold: %0d cycles between folds, at most %0d expected", cycle - last_accept,
                  last_interval);
         end
-        queue.push_back('{cycle + longint'(FOLD_LATENCY), expected,
+        queue.push_back('{cycle + longint'(FOLD_LATENCY), expected, TAG_WIDTH'(accepted),
                         $sformatf("groups %h, fold %0d", fold_groups, accepted)});
         last_accept   = cycle;
         last_interval = fold_interval(fold_groups[LANE_GROUPS-1:1]);
         offered_since = 1'b1;
         accepted++;
+        folds_accepted = accepted;
         loaded = 1'b0;
       end
 
@@ -357,12 +374,17 @@ module tb_fp_opt;
     done = 1'b0;
     while (!done || step_queue.size() != 0) begin
       @(posedge clk);
-      if (scalar_result_valid) begin
+
+      // a reset drops every run in flight, and outputs in reset are not looked at
+      if (!rst_n) begin
+        following_queue.delete();
+        step_queue.delete();
+      end else if (scalar_result_valid) begin
         if (step_queue.size() == 0 || step_queue[0].due != cycle) begin
           $fatal(1, "scalar: result with none due");
         end
-        if (scalar_result_tag !== TAG_WIDTH'(checked)) begin
-          $fatal(1, "scalar: tag %h, expected %h", scalar_result_tag, TAG_WIDTH'(checked));
+        if (scalar_result_tag !== step_queue[0].tag) begin
+          $fatal(1, "scalar: tag %h, expected %h", scalar_result_tag, step_queue[0].tag);
         end
       end else if (step_queue.size() != 0 && step_queue[0].due == cycle) begin
         $fatal(1, "scalar: no result for %s", step_queue[0].operands);
@@ -389,8 +411,10 @@ module tb_fp_opt;
           scalar_lr <= lr;
           scalar_eps <= eps;
           scalar_tag <= TAG_WIDTH'(issued);
-          following_queue.push_back('{cycle + longint'(SCALAR_LATENCY) + 1, following, operands});
-          step_queue.push_back('{cycle + longint'(SCALAR_LATENCY) + 1, step, operands});
+          following_queue.push_back('{cycle + longint'(SCALAR_LATENCY) + 1, following,
+                                    TAG_WIDTH'(issued), operands});
+          step_queue.push_back('{cycle + longint'(SCALAR_LATENCY) + 1, step, TAG_WIDTH'(issued),
+                               operands});
           issued++;
         end else begin
           done = 1'b1;
@@ -406,13 +430,20 @@ module tb_fp_opt;
   initial begin
     cycle = 0;
     finished = 0;
+    folds_accepted = 0;
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    // reset in mid-traffic, with folds and scalar runs in flight
+    wait (folds_accepted == RESET_FOLD);
     @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
     wait (finished == UNITS);
     $display("fp_opt: seed %0d", seed);
     $display("PASS");
