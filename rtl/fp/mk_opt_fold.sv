@@ -49,15 +49,6 @@ module mk_opt_fold
     SPAN_64
   } span_e;
 
-  function automatic logic [PASS_WIDTH-1:0] last_pass(span_e span);
-    case (span)
-      SPAN_64: return PASS_WIDTH'(7);
-      SPAN_32: return PASS_WIDTH'(3);
-      SPAN_16: return PASS_WIDTH'(1);
-      default: return PASS_WIDTH'(0);
-    endcase
-  endfunction
-
   span_e span;
 
   always_comb begin
@@ -96,8 +87,15 @@ module mk_opt_fold
   lane_data_t hold;
   logic final_pass;
 
-  assign final_pass = pass == last_pass(hold_span);
-  assign ready = rst_n && (!busy || final_pass);
+  always_comb begin
+    case (hold_span)
+      SPAN_64: final_pass = pass == PASS_WIDTH'(7);
+      SPAN_32: final_pass = pass == PASS_WIDTH'(3);
+      SPAN_16: final_pass = pass == PASS_WIDTH'(1);
+      default: final_pass = 1'b1;
+    endcase
+  end
+  assign ready  = rst_n && (!busy || final_pass);
   assign accept = valid && ready;
 
   always_ff @(posedge clk) begin
