@@ -95,6 +95,7 @@ module mk_opt_fold
       default: final_pass = 1'b1;
     endcase
   end
+
   assign ready  = rst_n && (!busy || final_pass);
   assign accept = valid && ready;
 
