@@ -202,15 +202,15 @@ def fold_groups(rng):
     return (1 << rng.randint(1, 8)) - 1
 
 
-def lane_sum(rng, scale):
+def lane_sum(rng, scale, specials):
     pick = rng.randint(0, 29)
-    if pick == 0:
+    if pick == 0 and specials:
         return rng.choice(SPECIALS)
     if pick == 1:
         return subnormal(rng, 0)
     if pick < 5:
         return 0
-    if pick == 5:
+    if pick == 5 and specials:
         return rng.getrandbits(32)
     return pack(0, max(1, min(254, scale + rng.randint(-4, 4))), rng.getrandbits(23))
 
@@ -225,11 +225,16 @@ def fold_vectors(rng):
             scale = rng.randint(1, 6)
         else:
             scale = rng.randint(60, 190)
-        lanes = [lane_sum(rng, scale) for _ in range(LANES)]
+        # most folds hold finite lane sums only, so that their rounding shows in the result
+        specials = rng.random() < 0.3
+        lanes = [lane_sum(rng, scale, specials) for _ in range(LANES)]
         if pick == 2:
             # one large lane and a run of small ones that only matter through rounding
             lanes = [pack(0, scale - 24, rng.getrandbits(23)) for _ in range(LANES)]
             lanes[rng.randrange(LANES)] = pack(0, scale, rng.getrandbits(23))
+        if pick == 4:
+            # subnormal lane sums, whose fold may stay subnormal or reach the normal range
+            lanes = [rng.choice([subnormal(rng, 0) >> rng.randint(0, 8), 0]) for _ in range(LANES)]
         if pick == 3:
             # zeros of both signs, so the sign of an all-zero fold shows which adds ran
             lanes = [rng.choice([0x80000000, 0x80000000, 0x80000000, 0]) for _ in range(LANES)]
