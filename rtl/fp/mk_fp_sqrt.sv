@@ -85,7 +85,8 @@ module mk_fp_sqrt
     end
 
     mk_fp_sqrt_step #(
-        .ROOT_WIDTH(ROOT_WIDTH)
+        .ROOT_WIDTH(ROOT_WIDTH),
+        .STEP(step)
     ) u_step (
         .remainder(current.remainder),
         .root(current.root),
