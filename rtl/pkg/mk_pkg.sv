@@ -217,9 +217,11 @@ package mk_pkg;
   } job_t;
 
   // scatter-add and adagrad jobs write table rows, run alone and bypass the cache
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic writes_rows(job_t job);
     return job.scatter || job.adagrad;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // completion status codes
   typedef enum logic [3:0] {
