@@ -327,7 +327,7 @@ module mk_regs
         APB_IDLE: begin
           if (start) begin
             if (table_access) begin
-              state <= table_word < 3'(TABLE_WORD_FORMAT + 1) ? APB_TABLE_START : APB_RESPOND;
+              state <= APB_TABLE_START;
             end else if (register_write && (register_offset == REG_ABORT_JOB
                 || (register_offset == REG_ABORT_QUEUE && written_bits[0]))) begin
               state <= APB_ABORT;

@@ -15,6 +15,8 @@ module mk_regs_chk
     input logic table_response_valid,
     input logic table_write_enable,
     input logic table_enable,
+    input logic [2:0] table_word,
+    input logic [31:0] table_read_word,
     input logic [$clog2(ERROR_LOG_DEPTH+1)-1:0] log_count
 );
 
@@ -50,8 +52,18 @@ module mk_regs_chk
       |=> table_response_valid);
 
   snapshot_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) table_response_valid
-      |-> $past(table_request_valid && table_request_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) table_response_valid |-> $past(
+      table_request_valid && table_request_ready
+  ));
+
+  // reserved descriptor bits
+  momentum_high_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) table_word == 3'(TABLE_WORD_MOMENTUM_HI)
+      |-> table_read_word[31:ADDR_WIDTH-32] == '0);
+
+  shape_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) table_word == 3'(TABLE_WORD_SHAPE)
+      |-> table_read_word[31:16+DIM_WIDTH] == '0);
 
   // log
   log_bounded :
@@ -74,5 +86,7 @@ bind mk_regs mk_regs_chk regs_chk (
     .table_response_valid(table_port.response_valid),
     .table_write_enable(table_block.table_write_enable),
     .table_enable(table_block.table_enable),
+    .table_word(table_block.access_word),
+    .table_read_word(table_block.read_word),
     .log_count(log_count)
 );

@@ -41,6 +41,8 @@ module mk_regs_table
       3'(TABLE_WORD_ROWS_HI): return 32'(entry.rows[ROW_COUNT_WIDTH-1:32]);
       3'(TABLE_WORD_SHAPE): return {5'b0, entry.dim, entry.pitch};
       3'(TABLE_WORD_FORMAT): return {23'b0, entry.cacheable, 5'b0, entry.format};
+      3'(TABLE_WORD_MOMENTUM_LO): return entry.momentum_base[31:0];
+      3'(TABLE_WORD_MOMENTUM_HI): return 32'(entry.momentum_base[ADDR_WIDTH-1:32]);
       default: return '0;
     endcase
   endfunction
@@ -63,6 +65,10 @@ module mk_regs_table
       3'(TABLE_WORD_FORMAT): begin
         result.format    = row_format_e'(merged[2:0]);
         result.cacheable = merged[8];
+      end
+      3'(TABLE_WORD_MOMENTUM_LO): result.momentum_base[31:0] = merged;
+      3'(TABLE_WORD_MOMENTUM_HI): begin
+        result.momentum_base[ADDR_WIDTH-1:32] = merged[ADDR_WIDTH-33:0];
       end
       default: ;
     endcase

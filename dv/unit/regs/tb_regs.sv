@@ -221,20 +221,22 @@ module tb_regs;
 
   // table model and snapshot reader
 
-  logic [5:0][31:0] table_model[TABLE_COUNT];
+  logic [7:0][31:0] table_model[TABLE_COUNT];
   logic [TABLE_COUNT-1:0] table_written;
   logic snapshot_enable;
   int snapshots_checked;
   logic [TABLE_ID_WIDTH-1:0] snapshot_avoid;
 
   // visible bits of each descriptor word
-  localparam logic [31:0] TABLE_WORD_MASKS[6] = '{
+  localparam logic [31:0] TABLE_WORD_MASKS[8] = '{
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h07FF_FFFF,
-      32'h0000_0107
+      32'h0000_0107,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF
   };
 
   function automatic table_desc_t expected_table(int table_number);
@@ -245,6 +247,7 @@ module tb_regs;
     entry.dim = table_model[table_number][4][26:16];
     entry.format = row_format_e'(table_model[table_number][5][2:0]);
     entry.cacheable = table_model[table_number][5][8];
+    entry.momentum_base = {table_model[table_number][7][15:0], table_model[table_number][6]};
     return entry;
   endfunction
 
@@ -1058,27 +1061,32 @@ module tb_regs;
   task automatic table_write(input int table_number, input int word, input logic [31:0] data,
                              input logic [3:0] strobe);
     write_register(REG_TABLE_BASE + 16'(32 * table_number + 4 * word), data, 1'b0, strobe);
-    if (word < 6) begin
-      table_model[table_number][word] = ((table_model[table_number][word] & ~strobe_mask(strobe)) |
-                                         (data & strobe_mask(strobe))) & TABLE_WORD_MASKS[word];
-    end
+    table_model[table_number][word] = ((table_model[table_number][word] & ~strobe_mask(strobe)) |
+                                       (data & strobe_mask(strobe))) & TABLE_WORD_MASKS[word];
   endtask
 
   task automatic table_check(input int table_number, input int word);
     expect_register(REG_TABLE_BASE + 16'(32 * table_number + 4 * word),
-                    word < 6 ? table_model[table_number][word] : 32'h0);
+                    table_model[table_number][word]);
   endtask
 
   task automatic test_table();
     // every entry written once in full
     for (int table_number = 0; table_number < TABLE_COUNT; table_number++) begin
-      for (int word = 0; word < 6; word++) begin
+      for (int word = 0; word < 8; word++) begin
         table_model[table_number][word] = '0;
         table_write(table_number, word, $urandom, 4'hF);
       end
       table_written[table_number] = 1'b1;
       if (table_number == 16) snapshot_enable = 1'b1;
     end
+    // momentum base words, upper half of word 7 reserved
+    write_register(REG_TABLE_BASE + 16'(32 * 3 + 4 * 6), 32'hFFFF_FFFC, 1'b0, 4'hF);
+    write_register(REG_TABLE_BASE + 16'(32 * 3 + 4 * 7), 32'hFFFF_FFFF, 1'b0, 4'hF);
+    expect_register(REG_TABLE_BASE + 16'(32 * 3 + 4 * 6), 32'hFFFF_FFFC);
+    expect_register(REG_TABLE_BASE + 16'(32 * 3 + 4 * 7), 32'h0000_FFFF);
+    table_model[3][6] = 32'hFFFF_FFFC;
+    table_model[3][7] = 32'h0000_FFFF;
     // random words and strobes with snapshot reads alongside
     for (int trial = 0; trial < 3000; trial++) begin
       automatic int table_number = $urandom_range(TABLE_COUNT - 1);
