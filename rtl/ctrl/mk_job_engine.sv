@@ -24,7 +24,7 @@ module mk_job_engine
 
   localparam int unsigned WINDOW = 8;
   localparam int unsigned WINDOW_WIDTH = $clog2(WINDOW);
-  localparam int unsigned DESCRIPTOR_WORDS = JOB_WORD_TAG + 1;
+  localparam int unsigned DESCRIPTOR_WORDS = JOB_WORD_EPS + 1;
   localparam int unsigned BEAT_WORDS = CTL_BEAT_BYTES / 4;
   localparam int unsigned HELD_WIDTH = $clog2(HELD_ABORTS);
 
@@ -404,7 +404,11 @@ module mk_job_engine
     end
   end
 
-  // a record without a slot: dropped while halted, aborted, invalid or without bags
+  // a record without a slot: dropped while halted, aborted, invalid or without work
+  logic check_no_work;
+
+  assign check_no_work = check_job.adagrad ? check_job.positions == '0 : check_job.bags == '0;
+
   always_comb begin
     stage_record = 1'b0;
     stage_start_job = 1'b0;
@@ -412,7 +416,7 @@ module mk_job_engine
       if (stage == STAGE_IDLE) begin
         stage_record = check_state == ENTRY_READY && (halted || window[check_index].marked);
       end else if (stage == STAGE_CHECK && check_result_valid) begin
-        if (halted || window[check_index].marked || check_cause != '0 || check_job.bags == '0) begin
+        if (halted || window[check_index].marked || check_cause != '0 || check_no_work) begin
           stage_record = 1'b1;
         end else if (slot_free != '0 && start_allowed) begin
           stage_start_job = 1'b1;
@@ -423,16 +427,16 @@ module mk_job_engine
 
   assign check_accept = stage == STAGE_CHECK && (stage_record || stage_start_job);
 
-  // a scatter-add job runs alone, and no job starts behind it until its record is queued
+  // a job that writes rows runs alone, and no job starts behind it until its record is queued
   assign scatter_running = (slot_active & slot_scatter) != '0;
-  assign start_allowed = !scatter_running && (!check_job.scatter || slot_active == '0);
+  assign start_allowed = !scatter_running && (!writes_rows(check_job) || slot_active == '0);
 
   // its start invalidates the cache and both coalescing windows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cache_invalidate <= 1'b0;
     end else begin
-      cache_invalidate <= stage_start_job && check_job.scatter;
+      cache_invalidate <= stage_start_job && writes_rows(check_job);
     end
   end
 
@@ -535,7 +539,7 @@ module mk_job_engine
     end
 
     assign jobs.job[slot] = slot_job[slot];
-    assign slot_scatter[slot] = slot_job[slot].scatter;
+    assign slot_scatter[slot] = writes_rows(slot_job[slot]);
   end
 
   assign jobs.active  = slot_active;
@@ -586,6 +590,9 @@ module mk_job_engine
           window[check_index].status <= window[check_index].marked ? STATUS_ABORTED
               : check_cause != '0 ? STATUS_INVALID : STATUS_OK;
           window[check_index].cause <= window[check_index].marked ? '0 : check_cause;
+          if (!window[check_index].marked && check_cause == '0 && check_job.adagrad) begin
+            window[check_index].bags_written <= check_job.bags;
+          end
           window[check_index].irq <= check_job.irq_on_completion;
           window[check_index].tag <= check_job.tag;
         end

@@ -1,7 +1,7 @@
 module mk_job_engine_check
   import mk_pkg::*;
 #(
-    localparam int unsigned DESCRIPTOR_WORDS = JOB_WORD_TAG + 1
+    localparam int unsigned DESCRIPTOR_WORDS = JOB_WORD_EPS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,6 +46,8 @@ module mk_job_engine_check
   logic [ADDR_WIDTH:0] table_end;
   row_bytes_t table_row_bytes;
   row_bytes_t output_row_bytes;
+  logic [ADDR_WIDTH+1:0] momentum_end;
+  logic [1:0] operation;
   logic [INVALID_CAUSES-1:0] cause;
   logic index_misaligned;
   logic offset_misaligned;
@@ -73,7 +75,7 @@ module mk_job_engine_check
   always_ff @(posedge clk) begin
     if (state == CHECK_IDLE && descriptor_valid) begin
       table_id <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_TABLE_LSB+:TABLE_ID_WIDTH];
-      control_reserved <= descriptor[JOB_WORD_CONTROL][31:JOB_CONTROL_SCATTER_BIT+1] != '0
+      control_reserved <= descriptor[JOB_WORD_CONTROL][31:JOB_CONTROL_ADAGRAD_BIT+1] != '0
           || descriptor[JOB_WORD_CONTROL][JOB_CONTROL_POOL_LSB-1:TABLE_ID_WIDTH] != '0;
       address_high[0] <= descriptor[JOB_WORD_INDEX_HI][31:16];
       address_high[1] <= descriptor[JOB_WORD_OFFSET_HI][31:16];
@@ -86,7 +88,11 @@ module mk_job_engine_check
       result_job.index64 <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_INDEX64_BIT];
       result_job.range_rule <= range_rule_e'(descriptor[JOB_WORD_CONTROL][JOB_CONTROL_RANGE_BIT]);
       result_job.irq_on_completion <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_IRQ_BIT];
-      result_job.scatter <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_SCATTER_BIT];
+      operation <= descriptor[JOB_WORD_CONTROL][JOB_CONTROL_ADAGRAD_BIT:JOB_CONTROL_SCATTER_BIT];
+      result_job.scatter <=
+          descriptor[JOB_WORD_CONTROL][JOB_CONTROL_ADAGRAD_BIT:JOB_CONTROL_SCATTER_BIT] == 2'd1;
+      result_job.adagrad <=
+          descriptor[JOB_WORD_CONTROL][JOB_CONTROL_ADAGRAD_BIT:JOB_CONTROL_SCATTER_BIT] == 2'd2;
       result_job.bags <= descriptor[JOB_WORD_BAGS];
       result_job.index_base <= {
         descriptor[JOB_WORD_INDEX_HI][ADDR_WIDTH-33:0], descriptor[JOB_WORD_INDEX_LO]
@@ -102,6 +108,9 @@ module mk_job_engine_check
       };
       result_job.output_stride <= descriptor[JOB_WORD_STRIDE];
       result_job.tag <= descriptor[JOB_WORD_TAG];
+      result_job.positions <= descriptor[JOB_WORD_POSITIONS];
+      result_job.learning_rate <= descriptor[JOB_WORD_LR];
+      result_job.epsilon <= descriptor[JOB_WORD_EPS];
     end
     if (state == CHECK_WAIT && table_port.response_valid) begin
       result_job.table_desc <= table_port.response;
@@ -133,6 +142,8 @@ module mk_job_engine_check
   assign table_row_bytes = row_bytes(result_job.table_desc.dim, result_job.table_desc.format);
   assign output_row_bytes = row_bytes_t'(result_job.table_desc.dim)
       << (result_job.output_format == OUTPUT_FP32 ? 2 : 1);
+  assign momentum_end = (ADDR_WIDTH + 2)'(result_job.table_desc.momentum_base)
+      + {result_job.table_desc.rows, 2'b00};
   assign index_misaligned = result_job.index64 ? result_job.index_base[2:0] != '0
       : result_job.index_base[1:0] != '0;
   assign offset_misaligned = result_job.index64 ? result_job.offset_base[2:0] != '0
@@ -142,18 +153,21 @@ module mk_job_engine_check
     cause = '0;
     cause[INVALID_DIM_BIT] = result_job.table_desc.dim < dim_t'(MIN_DIM)
         || result_job.table_desc.dim > dim_t'(MAX_DIM);
-    cause[INVALID_FORMAT_BIT] = result_job.table_desc.format > FORMAT_INT4
-        || (result_job.scatter && result_job.table_desc.format inside {FORMAT_INT8, FORMAT_INT4});
+    cause[INVALID_FORMAT_BIT] = result_job.table_desc.format > FORMAT_INT4 ||
+        (writes_rows(result_job) && result_job.table_desc.format inside {FORMAT_INT8, FORMAT_INT4});
     cause[INVALID_ALIGN_BIT] = result_job.table_desc.base[1:0] != '0
         || result_job.table_desc.pitch[1:0] != '0
         || result_job.table_desc.pitch < PITCH_WIDTH'(table_row_bytes)
         || index_misaligned || offset_misaligned
         || (result_job.pool == POOL_WEIGHTED_SUM && result_job.weight_base[1:0] != '0)
         || result_job.output_base[1:0] != '0 || result_job.output_stride[1:0] != '0
-        || result_job.output_stride < 32'(output_row_bytes);
-    cause[INVALID_ADDRESS_BIT] = address_high != '0 || product_overflow || table_end[ADDR_WIDTH];
+        || result_job.output_stride < 32'(output_row_bytes)
+        || (result_job.adagrad && result_job.table_desc.momentum_base[1:0] != '0);
+    cause[INVALID_ADDRESS_BIT] = address_high != '0 || product_overflow || table_end[ADDR_WIDTH]
+        || (result_job.adagrad && momentum_end >= (ADDR_WIDTH + 2)'(1) << ADDR_WIDTH);
     cause[INVALID_MODE_BIT] = result_job.output_format > OUTPUT_BF16 || control_reserved
-        || (result_job.scatter && result_job.pool == POOL_MAX);
+        || operation == 2'd3 || (result_job.scatter && result_job.pool == POOL_MAX)
+        || (result_job.adagrad && !(result_job.pool inside {POOL_SUM, POOL_WEIGHTED_SUM}));
   end
 
   always_ff @(posedge clk) begin

@@ -97,13 +97,28 @@ module mk_job_engine_chk
     assert property (@(posedge clk) disable iff (!rst_n) active[slot] && active_before
         |-> job == job_before);
 
-    scatter_alone :
-    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && job.scatter
-        |-> active == JOB_SLOTS'(1 << slot));
+    writer_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && writes_rows(
+        job
+    ) |-> active == JOB_SLOTS'(1 << slot));
 
-    scatter_start_invalidates :
+    writer_start_invalidates :
     assert property (@(posedge clk) disable iff (!rst_n) slot_load[slot] |=> cache_invalidate
-        == job.scatter);
+        == writes_rows(
+        job
+    ));
+
+    one_operation :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot]
+        |-> !(job.scatter && job.adagrad));
+
+    adagrad_has_positions :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && job.adagrad
+        |-> job.positions != '0);
+
+    gather_has_bags :
+    assert property (@(posedge clk) disable iff (!rst_n) active[slot] && !job.adagrad
+        |-> job.bags != '0);
 
     for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_other
       distinct_jobs :
@@ -144,6 +159,10 @@ module mk_job_engine_chk
     bags_closed_once :
     assert property (@(posedge clk) disable iff (!rst_n) !slot_load[slot] && !slot_job[slot].scatter
         |-> open_bags + OPEN_WIDTH'(streamer_sent[slot]) >= OPEN_WIDTH'(closed));
+
+    adagrad_sends_no_bags :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_job[slot].adagrad && active[slot]
+        |-> streamer_sent[slot] == '0 && writer_written[slot] == '0);
   end
 
   // aborts

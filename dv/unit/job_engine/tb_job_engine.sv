@@ -119,6 +119,7 @@ module tb_job_engine;
   seq_t expected_fetch;
   int jobs_started;
   int scatter_starts;
+  int adagrad_starts;
   int invalidates;
   int logs_expected[$];
   log_entry_t logs_seen[$];
@@ -143,9 +144,14 @@ module tb_job_engine;
     logic [63:0] weight_base;
     logic [63:0] output_base;
     logic [127:0] table_end;
+    logic [127:0] momentum_end;
+    logic scatter;
+    logic adagrad;
     int index_bytes;
     int output_bytes;
     control = words[0];
+    scatter = control[24:23] == 2'd1;
+    adagrad = control[24:23] == 2'd2;
     entry = tables[control[9:0]];
     index_base = {words[3], words[2]};
     offset_base = {words[5], words[4]};
@@ -154,18 +160,22 @@ module tb_job_engine;
     index_bytes = control[20] ? 8 : 4;
     output_bytes = int'(entry.dim) * (control[19:18] == 2'd0 ? 4 : 2);
     table_end = 128'(entry.base) + 128'(entry.rows) * 128'(entry.pitch);
+    momentum_end = 128'(entry.momentum_base) + 128'(entry.rows) * 128'd4;
     cause = '0;
     cause[1] = entry.dim < 8 || entry.dim > 1024;
-    cause[2] = entry.format > 4 || (control[23] && entry.format inside {3, 4});
+    cause[2] = entry.format > 4 || ((scatter || adagrad) && entry.format inside {3, 4});
     cause[3] = entry.base % 4 != 0 || entry.pitch % 4 != 0
         || int'(entry.pitch) < int'(reference_row_bytes(entry.dim, entry.format)) ||
         index_base % index_bytes != 0 || offset_base % index_bytes != 0 ||
         (control[17:16] == 2'd1 && weight_base % 4 != 0) || output_base % 4 != 0 ||
-        words[10] % 4 != 0 || longint'(words[10]) < longint'(output_bytes);
+        words[10] % 4 != 0 || longint'(words[10]) < longint'(output_bytes) ||
+        (adagrad && entry.momentum_base % 4 != 0);
     cause[4] = index_base[63:48] != 0 || offset_base[63:48] != 0 || weight_base[63:48] != 0
-        || output_base[63:48] != 0 || table_end >= (128'(1) << 48);
-    cause[5] = control[19:18] == 2'd3 || control[15:10] != 0 || control[31:24] != 0
-        || (control[23] && control[17:16] == 2'd3);
+        || output_base[63:48] != 0 || table_end >= (128'(1) << 48)
+        || (adagrad && momentum_end >= (128'(1) << 48));
+    cause[5] = control[19:18] == 2'd3 || control[15:10] != 0 || control[31:25] != 0
+        || control[24:23] == 2'd3 || (scatter && control[17:16] == 2'd3)
+        || (adagrad && control[17:16] > 2'd1);
     return cause;
   endfunction
 
@@ -178,6 +188,7 @@ module tb_job_engine;
     entry.rows = 48'($urandom_range(1 << 20));
     entry.base = {16'($urandom_range(255)), $urandom} & ~48'h3;
     entry.cacheable = 1'($urandom);
+    entry.momentum_base = {16'($urandom_range(255)), $urandom} & ~48'h3;
     if (!good) begin
       case ($urandom_range(
           5
@@ -460,6 +471,10 @@ module tb_job_engine;
 
   // record check
 
+  function automatic logic no_work(logic [15:0][31:0] words);
+    return words[0][24:23] == 2'd2 ? words[12] == 0 : words[1] == 0;
+  endfunction
+
   function automatic logic abort_status(status_e status);
     return status inside {STATUS_ABORTED, STATUS_INDEX_ERROR, STATUS_READ_ERROR,
         STATUS_OFFSET_ERROR, STATUS_ARRAY_ERROR};
@@ -500,7 +515,7 @@ module tb_job_engine;
     // outcome without a software abort
     natural_tag = info.words[11];
     if (!info.expect_valid) natural_status = STATUS_INVALID;
-    else if (info.words[1] == 0) natural_status = STATUS_OK;
+    else if (no_work(info.words)) natural_status = STATUS_OK;
     else if (info.error_edge >= 0) natural_status = info.error_status;
     else if (info.write_failed) natural_status = STATUS_WRITE_ERROR;
     else if (info.flagged != 0) natural_status = STATUS_OK_FLAGGED;
@@ -512,7 +527,7 @@ module tb_job_engine;
     natural_allowed = !info.abort_taken && !info.held && !info.queue_aborted;
     if (info.queue_aborted && !info.queue_unfetched && !info.abort_taken && !info.held) begin
       natural_allowed = info.started ? info.sim_done_edge <= info.queue_edge
-          : !info.expect_valid || info.words[1] == 0;
+          : !info.expect_valid || no_work(info.words);
     end
     if (info.error_edge >= 0) begin
       if (info.abort_taken && info.error_edge <= info.abort_edge) natural_allowed = 1'b1;
@@ -537,8 +552,9 @@ module tb_job_engine;
       $fatal(1, "record %0d status %0d (natural %0d allowed %b, aborted allowed %b)", seq,
              record.status, natural_status, natural_allowed, aborted_allowed);
     end
-    // a scatter-add job that ran to its end reports its bag count
-    if (info.started && info.words[0][23]) begin
+    // a scatter-add or adagrad job that ran to its end reports its bag count, and an adagrad job
+    // of no positions does so without starting
+    if ((info.started && info.words[0][24:23] == 2'd1) || info.words[0][24:23] == 2'd2) begin
       info.written = record.status inside {STATUS_OK, STATUS_OK_FLAGGED, STATUS_WRITE_ERROR}
           ? int'(info.words[1]) : 0;
     end
@@ -593,6 +609,7 @@ module tb_job_engine;
     int error_at;
     int hold_until;
     logic scatter;
+    logic adagrad;
     logic [1:0] ports_done;
   } sim_t;
 
@@ -604,8 +621,9 @@ module tb_job_engine;
     if (rst_n && cache_invalidate) begin
       automatic job_t job = jobs.job[jobs.start_slot];
       invalidates++;
-      if (!jobs.start_valid || !job.scatter || job_info[job.seq].started
-          || job_info[job.seq].invalidated) begin
+      if (!jobs.start_valid || !writes_rows(
+              job
+          ) || job_info[job.seq].started || job_info[job.seq].invalidated) begin
         $fatal(1, "invalidate pulse without a scatter start");
       end
       job_info[job.seq].invalidated = 1'b1;
@@ -627,7 +645,9 @@ module tb_job_engine;
       if (job.table_desc !== tables[info.words[0][9:0]] || job.pool !== info.words[0][17:16]
           || job.output_format !== info.words[0][19:18] || job.index64 !== info.words[0][20]
           || job.range_rule !== info.words[0][21] || job.irq_on_completion !== info.words[0][22]
-          || job.scatter !== info.words[0][23]
+          || job.scatter !== (info.words[0][24:23] == 2'd1)
+          || job.adagrad !== (info.words[0][24:23] == 2'd2) || job.positions !== info.words[12]
+          || job.learning_rate !== info.words[13] || job.epsilon !== info.words[14]
           || job.bags !== info.words[1] || job.index_base !== {info.words[3][15:0], info.words[2]}
           || job.offset_base !== {info.words[5][15:0], info.words[4]}
           || job.weight_base !== {info.words[7][15:0], info.words[6]}
@@ -637,29 +657,34 @@ module tb_job_engine;
       end
       // a scatter-add job runs alone, with the invalidate pulse of its start
       for (int other = 0; other < JOB_SLOTS; other++) begin
-        if (other != int'(slot) && jobs.active[other] && (job.scatter || jobs.job[other].scatter))
-        begin
+        if (other != int'(slot) && jobs.active[other] && (writes_rows(
+                job
+            ) || writes_rows(
+                jobs.job[other]
+            ))) begin
           $fatal(1, "job %0d started beside job %0d in slot %0d", job.seq, jobs.job[other].seq,
                  other);
         end
       end
-      if (job.scatter && !info.invalidated)
-        $fatal(1, "scatter job %0d started without invalidate", job.seq);
-      if (job.scatter) scatter_starts++;
+      if (writes_rows(job) && !info.invalidated)
+        $fatal(1, "scatter or adagrad job %0d started without invalidate", job.seq);
+      if (writes_rows(job)) scatter_starts++;
+      if (job.adagrad) adagrad_starts++;
       job_info[job.seq].started = 1'b1;
       job_info[job.seq].slot = slot;
       last_started = job.seq;
       jobs_started++;
       sim[slot].running = 1'b1;
       sim[slot].seq = job.seq;
-      sim[slot].bags = int'(job.bags);
+      sim[slot].bags = job.adagrad ? 1 + int'(job.positions % 4) : int'(job.bags);
       sim[slot].sent = 0;
       sim[slot].open = 0;
       sim[slot].done_sent = 1'b0;
       sim[slot].error_sent = 1'b0;
       sim[slot].error_at = $urandom_range(99) < error_chance ? $urandom_range(int'(job.bags)) : -1;
       sim[slot].hold_until = cycle + hold_jobs;
-      sim[slot].scatter = job.scatter;
+      sim[slot].scatter = writes_rows(job);
+      sim[slot].adagrad = job.adagrad;
       sim[slot].ports_done = '0;
     end
   end
@@ -743,7 +768,7 @@ module tb_job_engine;
           if (!sim[slot].scatter) begin
             events_streamer.bags_sent[slot] = 3'(count);
             sim[slot].open += count;
-          end else if ($urandom_range(1) == 0) begin
+          end else if (!sim[slot].adagrad && $urandom_range(1) == 0) begin
             events_streamer.bags_sent[slot] = 3'(count);
           end
         end
@@ -1525,6 +1550,155 @@ module tb_job_engine;
     disable_ring();
   endtask
 
+  function automatic logic [15:0][31:0] adagrad_descriptor(int table_number, int pool, int bags,
+                                                           int positions);
+    logic [15:0][31:0] words = scatter_descriptor(table_number, pool, bags);
+    words[0][24:23] = 2'd2;
+    words[12] = 32'(positions);
+    return words;
+  endfunction
+
+  task automatic expect_causes(input logic [INVALID_CAUSES-1:0] cause, input string name);
+    if (job_info[posted-1].cause != cause) begin
+      $fatal(1, "%s case built wrong (%b)", name, job_info[posted-1].cause);
+    end
+  endtask
+
+  task automatic test_adagrad();
+    abort_result_e result;
+    int starts;
+    seq_t seq;
+    logic [15:0][31:0] words;
+    test_name = "adagrad";
+    default_knobs();
+    enable_ring(5, 5);
+    tables[VALID_TABLES-2] = table_of_format(FORMAT_FP16);
+    tables[VALID_TABLES-3] = table_of_format(FORMAT_INT8);
+    tables[VALID_TABLES-4] = table_of_format(FORMAT_INT4);
+    tables[VALID_TABLES-5] = table_of_format(FORMAT_BF16);
+    tables[VALID_TABLES-6] = table_of_format(FORMAT_FP32);
+    tables[VALID_TABLES-6].momentum_base = 48'h1002;
+    tables[VALID_TABLES-7] = table_of_format(FORMAT_FP32);
+    tables[VALID_TABLES-7].rows = 48'h100;
+    tables[VALID_TABLES-7].momentum_base = 48'hFFFF_FFFF_FC00;
+    tables[VALID_TABLES-8] = tables[VALID_TABLES-7];
+    tables[VALID_TABLES-8].momentum_base = 48'hFFFF_FFFF_FBFC;
+
+    // an adagrad job behind held gather jobs waits for them, and none starts beside it
+    starts = adagrad_starts;
+    hold_jobs = 300;
+    for (int job = 0; job < 2; job++) post_job(busy_descriptor(3));
+    post_job(adagrad_descriptor(VALID_TABLES - 2, 0, 4, 9));
+    seq = posted - 1;
+    for (int job = 0; job < 2; job++) post_job(busy_descriptor(3));
+    ring_doorbell();
+    repeat (250) begin
+      @(negedge clk);
+      if (job_info[seq].started) $fatal(1, "adagrad job started beside held jobs");
+    end
+    hold_jobs = 0;
+    wait_records();
+    if (adagrad_starts != starts + 1) $fatal(1, "adagrad job not started");
+
+    // every invalid cause of an adagrad descriptor
+    post_job(adagrad_descriptor(VALID_TABLES - 3, 0, 2, 5));
+    expect_causes(6'b000100, "INT8");
+    post_job(adagrad_descriptor(VALID_TABLES - 4, 1, 2, 5));
+    expect_causes(6'b000100, "INT4");
+    post_job(adagrad_descriptor(VALID_TABLES - 2, 2, 2, 5));
+    expect_causes(6'b100000, "mean");
+    post_job(adagrad_descriptor(VALID_TABLES - 5, 3, 2, 5));
+    expect_causes(6'b100000, "max");
+    words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+    words[0][24:23] = 2'd3;
+    post_job(words);
+    expect_causes(6'b100000, "operation 3");
+    words[0][25] = 1'b1;
+    words[0][24:23] = 2'd2;
+    post_job(words);
+    expect_causes(6'b100000, "reserved control bit");
+    post_job(adagrad_descriptor(VALID_TABLES - 6, 0, 2, 5));
+    expect_causes(6'b001000, "momentum alignment");
+    post_job(adagrad_descriptor(VALID_TABLES - 7, 1, 2, 5));
+    expect_causes(6'b010000, "momentum end");
+    post_job(adagrad_descriptor(VALID_TABLES - 8, 1, 2, 5));
+    expect_causes(6'b000000, "momentum end just below 2^48");
+    words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+    words[0][20] = 1'b1;
+    words[2][2] = 1'b1;
+    post_job(words);
+    expect_causes(6'b001000, "index alignment");
+    words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+    words[0][20] = 1'b1;
+    words[4][2] = 1'b1;
+    post_job(words);
+    expect_causes(6'b001000, "bag-number alignment");
+    words = adagrad_descriptor(VALID_TABLES - 5, 1, 2, 5);
+    words[6][1] = 1'b1;
+    post_job(words);
+    expect_causes(6'b001000, "weight alignment");
+    words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+    words[10] = words[10] - 4;
+    post_job(words);
+    expect_causes(6'b001000, "gradient stride");
+    words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+    words[8][1] = 1'b1;
+    post_job(words);
+    expect_causes(6'b001000, "gradient base");
+    for (int field = 0; field < 4; field++) begin
+      words = adagrad_descriptor(VALID_TABLES - 5, 0, 2, 5);
+      words[2*field+3][31] = 1'b1;
+      post_job(words);
+      expect_causes(6'b010000, "address high bits");
+    end
+    // an invalid job of zero positions is still invalid
+    post_job(adagrad_descriptor(VALID_TABLES - 3, 0, 2, 0));
+    expect_causes(6'b000100, "INT8 without positions");
+    // zero positions commit at the check and report BAGS, and BAGS = 0 is valid
+    post_job(adagrad_descriptor(VALID_TABLES - 5, 0, 7, 0));
+    post_job(adagrad_descriptor(VALID_TABLES - 5, 1, 0, 0));
+    post_job(adagrad_descriptor(VALID_TABLES - 5, 0, 0, 3));
+    ring_doorbell();
+    wait_records();
+    if (adagrad_starts != starts + 3) $fatal(1, "%0d adagrad starts", adagrad_starts - starts);
+
+    // flags and row write errors, and adagrad jobs between gather and scatter-add jobs
+    write_error_chance = 30;
+    flag_chance = 20;
+    for (int job = 0; job < 8; job++) begin
+      case ($urandom_range(
+          2
+      ))
+        0: post_job(adagrad_descriptor(VALID_TABLES - 2 - 3 * $urandom_range(1), 1, 5, 40));
+        1: post_job(scatter_descriptor(VALID_TABLES - 2, 0, 3));
+        default: post_job(busy_descriptor(3));
+      endcase
+    end
+    ring_doorbell();
+    wait_records();
+    write_error_chance = 0;
+    flag_chance = 0;
+
+    // an abort of a running adagrad job waits for both ports
+    hold_jobs = 100;
+    post_job(adagrad_descriptor(VALID_TABLES - 2, 0, 6, 30));
+    seq = posted - 1;
+    post_job(busy_descriptor(2));
+    ring_doorbell();
+    while (!job_info[seq].started) @(negedge clk);
+    send_abort(1'b0, seq, result);
+    if (result != ABORT_TAKEN) $fatal(1, "abort of an adagrad job %0d", result);
+    hold_jobs = 0;
+    wait_records();
+    if (invalidates != scatter_starts)
+      $fatal(1, "%0d invalidates for %0d row-writing starts", invalidates, scatter_starts);
+    check_logs();
+    for (int table_number = VALID_TABLES - 8; table_number < VALID_TABLES - 1; table_number++) begin
+      tables[table_number] = random_table(1'b1);
+    end
+    disable_ring();
+  endtask
+
   task automatic test_reset();
     test_name = "reset";
     default_knobs();
@@ -1577,6 +1751,7 @@ module tb_job_engine;
     halt_possible = 1'b1;
     failed_pulses = 0;
     scatter_starts = 0;
+    adagrad_starts = 0;
     invalidates = 0;
     default_knobs();
     for (int table_number = 0; table_number < TABLE_COUNT; table_number++) begin
@@ -1596,6 +1771,7 @@ module tb_job_engine;
     test_queue_abort();
     test_read_error();
     test_scatter();
+    test_adagrad();
     test_random(40);
     test_reset();
 
@@ -1603,7 +1779,9 @@ module tb_job_engine;
     if (scatter_starts == 0 || invalidates != scatter_starts) begin
       $fatal(1, "%0d invalidates for %0d scatter starts", invalidates, scatter_starts);
     end
-    $display("%0d job error pulses, %0d scatter-add jobs", failed_pulses, scatter_starts);
+    if (adagrad_starts == 0) $fatal(1, "no adagrad job started");
+    $display("%0d job error pulses, %0d scatter-add and adagrad jobs, %0d adagrad", failed_pulses,
+             scatter_starts, adagrad_starts);
     $display("PASS");
     $finish;
   end
