@@ -136,7 +136,8 @@ enum mk_emb_log_code {
   MK_EMB_LOG_INVALID = 5,
   MK_EMB_LOG_WRITE = 6,
   MK_EMB_LOG_ABORT = 7,
-  MK_EMB_LOG_RING = 8
+  MK_EMB_LOG_RING = 8,
+  MK_EMB_LOG_BAG_RANGE = 9
 };
 
 enum mk_emb_log_source {
@@ -176,6 +177,8 @@ enum mk_emb_power_unit {
 #define MK_EMB_TABLE_WORD_ROWS_HI 3u
 #define MK_EMB_TABLE_WORD_SHAPE 4u
 #define MK_EMB_TABLE_WORD_FORMAT 5u
+#define MK_EMB_TABLE_WORD_MOMENTUM_LO 6u
+#define MK_EMB_TABLE_WORD_MOMENTUM_HI 7u
 #define MK_EMB_TABLE_HI_MASK 0x0000FFFFu
 #define MK_EMB_TABLE_PITCH_MASK 0x0000FFFFu
 #define MK_EMB_TABLE_DIM_SHIFT 16u
@@ -199,7 +202,8 @@ struct mk_emb_table_desc {
   uint32_t rows_hi;
   uint32_t shape;
   uint32_t format;
-  uint32_t reserved[2];
+  uint32_t momentum_lo;
+  uint32_t momentum_hi;
 };
 
 MK_EMB_STATIC_ASSERT(sizeof(struct mk_emb_table_desc) == MK_EMB_TABLE_STRIDE,
@@ -214,8 +218,17 @@ MK_EMB_STATIC_ASSERT(sizeof(struct mk_emb_table_desc) == MK_EMB_TABLE_STRIDE,
 #define MK_EMB_JOB_INDEX64 (1u << 20)
 #define MK_EMB_JOB_RANGE_ABORT (1u << 21)
 #define MK_EMB_JOB_IRQ (1u << 22)
+#define MK_EMB_JOB_OPERATION_SHIFT 23u
+#define MK_EMB_JOB_OPERATION_MASK 0x01800000u
 #define MK_EMB_JOB_SCATTER (1u << 23)
-#define MK_EMB_JOB_RESERVED_MASK 0xFF00FC00u
+#define MK_EMB_JOB_ADAGRAD (2u << 23)
+#define MK_EMB_JOB_RESERVED_MASK 0xFE00FC00u
+
+enum mk_emb_operation {
+  MK_EMB_OPERATION_GATHER = 0,
+  MK_EMB_OPERATION_SCATTER_ADD = 1,
+  MK_EMB_OPERATION_ADAGRAD = 2
+};
 
 enum mk_emb_pool_mode {
   MK_EMB_POOL_SUM = 0,
@@ -240,7 +253,10 @@ struct mk_emb_job_desc {
   uint64_t output_base;
   uint32_t output_stride;
   uint32_t tag;
-  uint32_t reserved[4];
+  uint32_t positions;
+  uint32_t learning_rate;
+  uint32_t epsilon;
+  uint32_t reserved;
 };
 
 MK_EMB_STATIC_ASSERT(sizeof(struct mk_emb_job_desc) == 64, "job descriptor size");
@@ -248,6 +264,8 @@ MK_EMB_STATIC_ASSERT(offsetof(struct mk_emb_job_desc, index_base) == 0x08, "inde
 MK_EMB_STATIC_ASSERT(offsetof(struct mk_emb_job_desc, output_stride) == 0x28,
                      "output stride offset");
 MK_EMB_STATIC_ASSERT(offsetof(struct mk_emb_job_desc, tag) == 0x2C, "tag offset");
+MK_EMB_STATIC_ASSERT(offsetof(struct mk_emb_job_desc, positions) == 0x30, "positions offset");
+MK_EMB_STATIC_ASSERT(offsetof(struct mk_emb_job_desc, epsilon) == 0x38, "epsilon offset");
 
 /* completion record STATUS word */
 #define MK_EMB_COMPLETION_STATUS_MASK 0x0000000Fu
