@@ -68,6 +68,7 @@ rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
+rtl/ctrl/mk_index_streamer_adagrad.sv
 rtl/ctrl/mk_job_engine.sv
 rtl/ctrl/mk_job_engine_check.sv
 rtl/ctrl/mk_job_engine_slot.sv

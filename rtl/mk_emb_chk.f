@@ -5,6 +5,7 @@ rtl/ctrl/mk_index_streamer_range_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv
+rtl/ctrl/mk_index_streamer_adagrad_chk.sv
 rtl/ctrl/mk_out_writer_chk.sv
 rtl/ctrl/mk_out_writer_axi_chk.sv
 rtl/ctrl/mk_job_engine_chk.sv

@@ -36,8 +36,10 @@ module mk_index_streamer
   logic [JOB_SLOTS-1:0] mean;
   logic [JOB_SLOTS-1:0] scatter;
   logic [JOB_SLOTS-1:0] range_abort;
-  logic [JOB_SLOTS-1:0] no_bags;
+  logic [JOB_SLOTS-1:0] adagrad;
+  logic [JOB_SLOTS-1:0] no_work;
   logic [JOB_SLOTS-1:0][ROW_COUNT_WIDTH-1:0] rows;
+  logic [JOB_SLOTS-1:0][ROW_COUNT_WIDTH-1:0] bag_bound;
 
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_slot_fields
     assign wide[slot] = jobs.job[slot].index64;
@@ -45,8 +47,11 @@ module mk_index_streamer
     assign mean[slot] = jobs.job[slot].pool == POOL_MEAN;
     assign scatter[slot] = jobs.job[slot].scatter;
     assign range_abort[slot] = jobs.job[slot].range_rule == RANGE_ABORT;
-    assign no_bags[slot] = jobs.job[slot].bags == '0;
+    assign adagrad[slot] = jobs.job[slot].adagrad;
+    assign no_work[slot] = jobs.job[slot].adagrad ? jobs.job[slot].positions == '0
+        : jobs.job[slot].bags == '0;
     assign rows[slot] = jobs.job[slot].table_desc.rows;
+    assign bag_bound[slot] = ROW_COUNT_WIDTH'(jobs.job[slot].bags);
   end
 
   // ready outputs stay low until the cycle after reset
@@ -142,28 +147,29 @@ module mk_index_streamer
     assign job_valid = fetch_pointer[stream] != tail;
     assign slot = order[fetch_pointer[stream][SLOT_WIDTH-1:0]];
 
+    // an adagrad job reads its bag numbers on the offset stream, and every array from position 0
     if (stream == STREAM_OFFSET) begin : g_offset
       assign base = jobs.job[slot].offset_base;
-      assign skip = no_bags[slot];
+      assign skip = no_work[slot];
       assign stream_wide = wide[slot];
       assign known = 1'b1;
       assign first = '0;
-      assign limit = 64'(jobs.job[slot].bags) + 64'd1;
+      assign limit = adagrad[slot] ? 64'(jobs.job[slot].positions) : 64'(jobs.job[slot].bags) + 64'd1;
       assign complete = 1'b1;
     end else begin : g_array
       if (stream == STREAM_INDEX) begin : g_index
         assign base = jobs.job[slot].index_base;
-        assign skip = no_bags[slot];
+        assign skip = no_work[slot];
         assign stream_wide = wide[slot];
       end else begin : g_weight
         assign base = jobs.job[slot].weight_base;
-        assign skip = no_bags[slot] || !weighted[slot];
+        assign skip = no_work[slot] || !weighted[slot];
         assign stream_wide = 1'b0;
       end
-      assign known = start_known[slot];
-      assign first = start_position[slot];
-      assign limit = limit_position[slot];
-      assign complete = limit_complete[slot];
+      assign known = adagrad[slot] || start_known[slot];
+      assign first = adagrad[slot] ? '0 : start_position[slot];
+      assign limit = adagrad[slot] ? 64'(jobs.job[slot].positions) : limit_position[slot];
+      assign complete = adagrad[slot] || limit_complete[slot];
     end
 
     mk_index_streamer_fetch #(
@@ -311,11 +317,17 @@ module mk_index_streamer
   assign arrived_stopped = stop[arrived_slot];
   assign array_error = array_beat_valid && beat_known && array_beat_error && !arrived_stopped;
 
-  // index and weight beats go straight to their queues
+  // index, bag-number and weight beats go straight to their queues
   logic keep_index;
   logic keep_weight;
+  logic bag_beat;
+  logic keep_bag;
+  logic release_bag;
 
   assign keep_index = beat_valid[STREAM_INDEX] && !array_beat_error && !arrived_stopped;
+  assign bag_beat = beat_valid[STREAM_OFFSET] && adagrad[arrived_slot];
+  assign keep_bag = bag_beat && !array_beat_error && !arrived_stopped;
+  assign release_bag = bag_beat && !keep_bag;
   assign keep_weight = beat_valid[STREAM_WEIGHT] && !array_beat_error && !arrived_stopped;
   assign release_beat[STREAM_INDEX] = beat_valid[STREAM_INDEX] && !keep_index;
   assign release_beat[STREAM_WEIGHT] = beat_valid[STREAM_WEIGHT] && !keep_weight;
@@ -335,7 +347,7 @@ module mk_index_streamer
   mk_index_streamer_scan u_scan (
       .clk(clk),
       .rst_n(rst_n),
-      .beat_valid(beat_valid[STREAM_OFFSET]),
+      .beat_valid(beat_valid[STREAM_OFFSET] && !adagrad[arrived_slot]),
       .beat_drop(array_beat_error || arrived_stopped),
       .beat_data(array_beat_data),
       .beat_first(arrived_first),
@@ -379,6 +391,9 @@ module mk_index_streamer
   logic [1:0] weight_head;
   logic [1:0][31:0] weight_entry;
   logic [1:0] weight_pop;
+  slot_t offset_fetch_slot;
+  logic [CREDIT_WIDTH-1:0] bag_credits;
+  logic [JOB_SLOTS-1:0] bag_drained;
 
   mk_index_streamer_queue #(
       .DEPTH(COUNT_DEPTH),
@@ -387,7 +402,7 @@ module mk_index_streamer
       .clk(clk),
       .rst_n(rst_n),
       .credits(count_credits),
-      .reserve_valid(reserve[STREAM_OFFSET]),
+      .reserve_valid(reserve[STREAM_OFFSET] && !adagrad[request_slot[STREAM_OFFSET]]),
       .reserve_beats(reserve_beats),
       .release_valid(release_beat[STREAM_OFFSET]),
       .write_valid(count_write),
@@ -457,7 +472,9 @@ module mk_index_streamer
       .drained(weight_drained)
   );
 
-  assign credits[STREAM_OFFSET] = CREDIT_WIDTH'(count_credits);
+  assign offset_fetch_slot = order[fetch_pointer[STREAM_OFFSET][SLOT_WIDTH-1:0]];
+  assign credits[STREAM_OFFSET] = adagrad[offset_fetch_slot] ? CREDIT_WIDTH'(bag_credits) :
+      CREDIT_WIDTH'(count_credits);
   assign credits[STREAM_WEIGHT] = CREDIT_WIDTH'(weight_credits);
 
   // bag forming, gather bags by the former and scatter-add indices by row port
@@ -471,8 +488,10 @@ module mk_index_streamer
   logic range_stop;
   slot_t range_slot;
   logic [63:0] range_index;
+  log_code_e range_code;
   logic [JOB_SLOTS-1:0] former_holds;
   logic [JOB_SLOTS-1:0] scatter_holds;
+  logic [JOB_SLOTS-1:0] adagrad_holds;
 
   assign sequence_valid = sequence_pointer != tail;
   assign sequence_slot  = order[sequence_pointer[SLOT_WIDTH-1:0]];
@@ -499,14 +518,30 @@ module mk_index_streamer
   logic scatter_range_stop;
   slot_t scatter_range_slot;
   logic [63:0] scatter_range_index;
+  logic adagrad_valid;
+  logic adagrad_done;
+  logic [1:0] adagrad_index_pop;
+  logic [1:0] adagrad_weight_pop;
+  logic [JOB_SLOTS-1:0][1:0] adagrad_flagged;
+  logic adagrad_range_valid;
+  logic adagrad_range_stop;
+  slot_t adagrad_range_slot;
+  logic [63:0] adagrad_range_index;
+  log_code_e adagrad_range_code;
 
-  assign gather_valid  = sequence_valid && !scatter[sequence_slot] && scatter_holds == '0;
-  assign scatter_valid = sequence_valid && scatter[sequence_slot] && former_holds == '0;
+  assign gather_valid = sequence_valid && !scatter[sequence_slot] && !adagrad[sequence_slot] &&
+      scatter_holds == '0 && adagrad_holds == '0;
+  assign scatter_valid = sequence_valid && scatter[sequence_slot] && former_holds == '0 &&
+      adagrad_holds == '0;
+  assign adagrad_valid = sequence_valid && adagrad[sequence_slot] && former_holds == '0 &&
+      scatter_holds == '0;
 
   mk_bag_if gather_port0 ();
   mk_bag_if gather_port1 ();
   mk_bag_if scatter_port0 ();
   mk_bag_if scatter_port1 ();
+  mk_bag_if adagrad_port0 ();
+  mk_bag_if adagrad_port1 ();
 
   mk_index_streamer_former u_former (
       .clk(clk),
@@ -577,31 +612,98 @@ module mk_index_streamer
       .holds(scatter_holds)
   );
 
-  assign sequence_done = gather_done || scatter_done;
+  mk_index_streamer_adagrad #(
+      .BAG_DEPTH(INDEX_DEPTH)
+  ) u_adagrad (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(adagrad_valid),
+      .job_slot(sequence_slot),
+      .job_gradient_base(jobs.job[sequence_slot].output_base),
+      .job_gradient_stride(jobs.job[sequence_slot].output_stride),
+      .job_positions(jobs.job[sequence_slot].positions),
+      .job_weighted(weighted[sequence_slot]),
+      .job_range_abort(range_abort[sequence_slot]),
+      .job_done(adagrad_done),
+      .stop(stop),
+      .bag_credits(bag_credits),
+      .bag_reserve_valid(reserve[STREAM_OFFSET] && adagrad[request_slot[STREAM_OFFSET]]),
+      .bag_reserve_beats(reserve_beats),
+      .bag_release_valid(release_bag),
+      .bag_write_valid(keep_bag),
+      .bag_write_data(array_beat_data),
+      .bag_write_first(arrived_first),
+      .bag_write_end(arrived_end),
+      .bag_write_wide(wide[arrived_slot]),
+      .bag_write_slot(arrived_slot),
+      .bag_bound(bag_bound),
+      .bag_drained(bag_drained),
+      .index_count(index_head),
+      .index_entry(index_entry),
+      .index_flag(index_flag),
+      .index_pop(adagrad_index_pop),
+      .weight_count(weight_head),
+      .weight_entry(weight_entry),
+      .weight_pop(adagrad_weight_pop),
+      .port0(adagrad_port0),
+      .port1(adagrad_port1),
+      .rows_flagged(adagrad_flagged),
+      .log_free(log_free),
+      .range_valid(adagrad_range_valid),
+      .range_stop(adagrad_range_stop),
+      .range_slot(adagrad_range_slot),
+      .range_index(adagrad_range_index),
+      .range_code(adagrad_range_code),
+      .holds(adagrad_holds)
+  );
+
+  assign sequence_done = gather_done || scatter_done || adagrad_done;
   assign count_pop = gather_count_pop || scatter_count_pop;
-  assign index_pop = gather_index_pop | scatter_index_pop;
-  assign weight_pop = gather_weight_pop | scatter_weight_pop;
-  assign rows_flagged = gather_flagged | scatter_flagged;
-  assign range_valid = gather_range_valid || scatter_range_valid;
-  assign range_stop = gather_range_stop || scatter_range_stop;
-  assign range_slot = scatter_range_valid ? scatter_range_slot : gather_range_slot;
-  assign range_index = scatter_range_valid ? scatter_range_index : gather_range_index;
+  assign index_pop = gather_index_pop | scatter_index_pop | adagrad_index_pop;
+  assign weight_pop = gather_weight_pop | scatter_weight_pop | adagrad_weight_pop;
+  assign rows_flagged = gather_flagged | scatter_flagged | adagrad_flagged;
+  assign range_valid = gather_range_valid || scatter_range_valid || adagrad_range_valid;
+  assign range_stop = gather_range_stop || scatter_range_stop || adagrad_range_stop;
+
+  always_comb begin
+    range_slot  = gather_range_slot;
+    range_index = gather_range_index;
+    range_code  = LOG_INDEX_RANGE;
+    if (scatter_range_valid) begin
+      range_slot  = scatter_range_slot;
+      range_index = scatter_range_index;
+    end
+    if (adagrad_range_valid) begin
+      range_slot  = adagrad_range_slot;
+      range_index = adagrad_range_index;
+      range_code  = adagrad_range_code;
+    end
+  end
 
   // port outputs of the path that holds them
-  assign port0.header_valid = gather_port0.header_valid || scatter_port0.header_valid;
-  assign port0.header = scatter_port0.header_valid ? scatter_port0.header : gather_port0.header;
-  assign port0.record_valid = gather_port0.record_valid | scatter_port0.record_valid;
-  assign port0.record[0] = scatter_port0.record_valid != '0 ? scatter_port0.record[0] :
-      gather_port0.record[0];
-  assign port0.record[1] = scatter_port0.record_valid != '0 ? scatter_port0.record[1] :
-      gather_port0.record[1];
-  assign port1.header_valid = gather_port1.header_valid || scatter_port1.header_valid;
-  assign port1.header = scatter_port1.header_valid ? scatter_port1.header : gather_port1.header;
-  assign port1.record_valid = gather_port1.record_valid | scatter_port1.record_valid;
-  assign port1.record[0] = scatter_port1.record_valid != '0 ? scatter_port1.record[0] :
-      gather_port1.record[0];
-  assign port1.record[1] = scatter_port1.record_valid != '0 ? scatter_port1.record[1] :
-      gather_port1.record[1];
+  always_comb begin
+    port0.header = gather_port0.header;
+    port0.record = gather_port0.record;
+    port1.header = gather_port1.header;
+    port1.record = gather_port1.record;
+    if (scatter_port0.header_valid) port0.header = scatter_port0.header;
+    if (scatter_port0.record_valid != '0) port0.record = scatter_port0.record;
+    if (scatter_port1.header_valid) port1.header = scatter_port1.header;
+    if (scatter_port1.record_valid != '0) port1.record = scatter_port1.record;
+    if (adagrad_port0.header_valid) port0.header = adagrad_port0.header;
+    if (adagrad_port0.record_valid != '0) port0.record = adagrad_port0.record;
+    if (adagrad_port1.header_valid) port1.header = adagrad_port1.header;
+    if (adagrad_port1.record_valid != '0) port1.record = adagrad_port1.record;
+  end
+
+  assign port0.header_valid = gather_port0.header_valid || scatter_port0.header_valid ||
+      adagrad_port0.header_valid;
+  assign port0.record_valid = gather_port0.record_valid | scatter_port0.record_valid |
+      adagrad_port0.record_valid;
+  assign port1.header_valid = gather_port1.header_valid || scatter_port1.header_valid ||
+      adagrad_port1.header_valid;
+  assign port1.record_valid = gather_port1.record_valid | scatter_port1.record_valid |
+      adagrad_port1.record_valid;
 
   assign gather_port0.header_ready = port0.header_ready;
   assign gather_port0.record_ready = port0.record_ready;
@@ -615,6 +717,12 @@ module mk_index_streamer
   assign scatter_port1.header_ready = port1.header_ready;
   assign scatter_port1.record_ready = port1.record_ready;
   assign scatter_port1.queued_rows = port1.queued_rows;
+  assign adagrad_port0.header_ready = port0.header_ready;
+  assign adagrad_port0.record_ready = port0.record_ready;
+  assign adagrad_port0.queued_rows = port0.queued_rows;
+  assign adagrad_port1.header_ready = port1.header_ready;
+  assign adagrad_port1.record_ready = port1.record_ready;
+  assign adagrad_port1.queued_rows = port1.queued_rows;
 
   // reads in flight per slot
   logic [OUTSTANDING_WIDTH-1:0] in_flight[JOB_SLOTS];
@@ -645,7 +753,7 @@ module mk_index_streamer
       fetch_pointer[STREAM_OFFSET] != retire_pointer &&
       fetch_pointer[STREAM_INDEX] != retire_pointer &&
       fetch_pointer[STREAM_WEIGHT] != retire_pointer && !former_holds[retire_slot] &&
-      !scatter_holds[retire_slot] &&
+      !scatter_holds[retire_slot] && !adagrad_holds[retire_slot] && bag_drained[retire_slot] &&
       in_flight[retire_slot] == '0 && count_drained[retire_slot] &&
       index_drained[retire_slot] && weight_drained[retire_slot] &&
       !(array_beat_valid && beat_known && arrived_slot == retire_slot) &&
@@ -729,7 +837,7 @@ module mk_index_streamer
       };
     end else begin
       log_entry <= '{
-          code: LOG_INDEX_RANGE,
+          code: range_code,
           source: SOURCE_STREAMER,
           seq: jobs.job[range_slot].seq,
           detail: range_index

@@ -61,6 +61,7 @@ module mk_index_streamer_chk
     input logic [1:0] scatter_header_valid,
     input logic [1:0][1:0] scatter_record_valid,
     input logic scatter_idle,
+    input logic [1:0] adagrad_active,
     input logic group_load,
     input logic [1:0] group_valid,
     input logic [1:0] group_port,
@@ -293,6 +294,11 @@ module mk_index_streamer_chk
         !(gather_active[port] && (scatter_header_valid[port] ||
                                   scatter_record_valid[port] != 2'b00)));
 
+    adagrad_path_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        adagrad_active[port] |-> !gather_active[port] && !scatter_header_valid[port] &&
+        scatter_record_valid[port] == 2'b00);
+
     scatter_header_of_scatter_job :
     assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] |-> scatter[header[port].slot] &&
@@ -381,7 +387,8 @@ bind mk_index_streamer mk_index_streamer_chk #(
     .index_head_slot(u_index_queue.head0.slot),
     .weight_pop(weight_pop),
     .weight_head_slot(u_weight_queue.head0.slot),
-    .current_slot(scatter_index_pop != '0 ? sequence_slot : u_former.current.slot),
+    .current_slot(adagrad_index_pop != '0 ? u_adagrad.active_slot :
+                  scatter_index_pop != '0 ? sequence_slot : u_former.current.slot),
     .count_pop(count_pop),
     .count_head_slot(u_count_queue.head0.slot),
     .sequence_slot(sequence_slot),
@@ -393,6 +400,10 @@ bind mk_index_streamer mk_index_streamer_chk #(
     .scatter_header_valid({scatter_port1.header_valid, scatter_port0.header_valid}),
     .scatter_record_valid({scatter_port1.record_valid, scatter_port0.record_valid}),
     .scatter_idle(scatter_holds == '0),
+    .adagrad_active({
+      adagrad_port1.header_valid || adagrad_port1.record_valid != 2'b00,
+      adagrad_port0.header_valid || adagrad_port0.record_valid != 2'b00
+    }),
     .group_load(u_scatter.stage_load),
     .group_valid(u_scatter.group.valid),
     .group_port(u_scatter.group.port),

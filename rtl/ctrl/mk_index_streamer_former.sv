@@ -197,8 +197,17 @@ module mk_index_streamer_former
 
   function automatic index_record_t make_record(logic [ROW_COUNT_WIDTH-1:0] row,
                                                 logic [31:0] weight, logic flagged, logic last);
-    return '{row: row, weight: weight, out_of_range: flagged, last: last, terminate: 1'b0,
-            drop: 1'b0, gradient: '0};
+    return
+    '{
+        row: row,
+        weight: weight,
+        out_of_range: flagged,
+        last: last,
+        terminate: 1'b0,
+        drop: 1'b0,
+        gradient: '0
+    }
+    ;
   endfunction
 
   localparam index_record_t TERMINATE_RECORD = '{
@@ -212,6 +221,7 @@ module mk_index_streamer_former
   };
 
   logic [1:0] take;
+  log_code_e range_code_unused;
   logic [1:0] flagged;
   logic finished;
   logic ended;
@@ -236,6 +246,8 @@ module mk_index_streamer_former
       .index_count(index_count),
       .index_entry(index_entry),
       .index_flag(index_flag),
+      .extra_flag(2'b00),
+      .extra_detail('0),
       .weight_count(weight_count),
       .take(take),
       .weight_pop(weight_pop),
@@ -246,7 +258,8 @@ module mk_index_streamer_former
       .range_valid(range_valid),
       .range_stop(range_stop),
       .range_slot(range_slot),
-      .range_index(range_index)
+      .range_index(range_index),
+      .range_code(range_code_unused)
   );
 
   // a stopped or cut bag ends in a terminate record behind the indices taken

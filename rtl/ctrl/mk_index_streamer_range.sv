@@ -1,6 +1,8 @@
 module mk_index_streamer_range
   import mk_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_WIDTH = BAG_COUNT_WIDTH
+) (
     // the logic is combinational, and the bound checker samples on these
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
@@ -8,18 +10,20 @@ module mk_index_streamer_range
     /* verilator lint_on UNUSEDSIGNAL */
 
     // bag whose indices are taken
-    input logic       bag_valid,
-    input slot_t      bag_slot,
-    input bag_count_t remaining,
-    input logic       weighted,
-    input logic       range_abort,
-    input logic       stop,
-    input logic       output_free,
+    input logic                    bag_valid,
+    input slot_t                   bag_slot,
+    input logic  [COUNT_WIDTH-1:0] remaining,
+    input logic                    weighted,
+    input logic                    range_abort,
+    input logic                    stop,
+    input logic                    output_free,
 
     // indices and weights, oldest first
     input  logic [1:0]       index_count,
     input  logic [1:0][63:0] index_entry,
     input  logic [1:0]       index_flag,
+    input  logic [1:0]       extra_flag,
+    input  logic [1:0][63:0] extra_detail,
     input  logic [1:0]       weight_count,
     output logic [1:0]       take,
     output logic [1:0]       weight_pop,
@@ -27,12 +31,13 @@ module mk_index_streamer_range
     output logic             finished,
 
     // out-of-range reports
-    output logic  [JOB_SLOTS-1:0][1:0] rows_flagged,
-    input  logic                       log_free,
-    output logic                       range_valid,
-    output logic                       range_stop,
-    output slot_t                      range_slot,
-    output logic  [         63:0]      range_index
+    output logic      [JOB_SLOTS-1:0][1:0] rows_flagged,
+    input  logic                           log_free,
+    output logic                           range_valid,
+    output logic                           range_stop,
+    output slot_t                          range_slot,
+    output logic      [         63:0]      range_index,
+    output log_code_e                      range_code
 );
 
   logic [1:0] available;
@@ -42,8 +47,13 @@ module mk_index_streamer_range
 
   always_comb begin
     limit = available;
-    if (remaining == bag_count_t'(1) && available == 2'd2) limit = 2'd1;
+    if (remaining == COUNT_WIDTH'(1) && available == 2'd2) limit = 2'd1;
   end
+
+  // an adagrad position is also flagged by its bag number, and the index check reports first
+  logic [1:0] any_flag;
+
+  assign any_flag = index_flag | extra_flag;
 
   // one log entry a cycle, so two out-of-range indices go in separate cycles
   logic [1:0] count;
@@ -52,8 +62,8 @@ module mk_index_streamer_range
 
   always_comb begin
     count = limit;
-    flag0 = count >= 2'd1 && index_flag[0];
-    flag1 = count == 2'd2 && index_flag[1];
+    flag0 = count >= 2'd1 && any_flag[0];
+    flag1 = count == 2'd2 && any_flag[1];
     if (flag0 && flag1) begin
       count = 2'd1;
       flag1 = 1'b0;
@@ -73,6 +83,7 @@ module mk_index_streamer_range
     range_valid = 1'b0;
     range_stop = 1'b0;
     range_index = index_entry[0];
+    range_code = LOG_INDEX_RANGE;
 
     if (bag_valid && output_free) begin
       if (stop) begin
@@ -82,15 +93,17 @@ module mk_index_streamer_range
           range_valid = 1'b1;
           range_stop = 1'b1;
           finished = 1'b1;
-          if (!flag0) begin
-            take = 2'd1;
-            range_index = index_entry[1];
-          end
+          if (!flag0) take = 2'd1;
         end else begin
           take = count;
           flagged = {flag1, flag0};
-          finished = remaining == bag_count_t'(count);
+          finished = remaining == COUNT_WIDTH'(count);
           range_valid = flag0 || flag1;
+        end
+        if (flag0 ? !index_flag[0] : !index_flag[1]) begin
+          range_index = flag0 ? extra_detail[0] : extra_detail[1];
+          range_code  = LOG_BAG_RANGE;
+        end else begin
           range_index = flag0 ? index_entry[0] : index_entry[1];
         end
       end

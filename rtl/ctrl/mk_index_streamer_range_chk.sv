@@ -1,27 +1,32 @@
 module mk_index_streamer_range_chk
   import mk_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             bag_valid,
-    input bag_count_t                       remaining,
-    input logic                             weighted,
-    input logic                             range_abort,
-    input logic                             stop,
-    input logic                             output_free,
-    input logic       [          1:0]       index_count,
-    input logic       [          1:0][63:0] index_entry,
-    input logic       [          1:0]       index_flag,
-    input logic       [          1:0]       weight_count,
-    input logic       [          1:0]       take,
-    input logic       [          1:0]       weight_pop,
-    input logic       [          1:0]       flagged,
-    input logic                             finished,
-    input logic       [JOB_SLOTS-1:0][ 1:0] rows_flagged,
-    input logic                             log_free,
-    input logic                             range_valid,
-    input logic                             range_stop,
-    input logic       [         63:0]       range_index
+#(
+    parameter int unsigned COUNT_WIDTH = BAG_COUNT_WIDTH
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              bag_valid,
+    input logic      [COUNT_WIDTH-1:0]       remaining,
+    input logic                              weighted,
+    input logic                              range_abort,
+    input logic                              stop,
+    input logic                              output_free,
+    input logic      [            1:0]       index_count,
+    input logic      [            1:0][63:0] index_entry,
+    input logic      [            1:0]       index_flag,
+    input logic      [            1:0]       extra_flag,
+    input logic      [            1:0][63:0] extra_detail,
+    input logic      [            1:0]       weight_count,
+    input logic      [            1:0]       take,
+    input logic      [            1:0]       weight_pop,
+    input logic      [            1:0]       flagged,
+    input logic                              finished,
+    input logic      [  JOB_SLOTS-1:0][ 1:0] rows_flagged,
+    input logic                              log_free,
+    input logic                              range_valid,
+    input logic                              range_stop,
+    input logic      [           63:0]       range_index,
+    input log_code_e                         range_code
 );
 
   logic active;
@@ -29,7 +34,7 @@ module mk_index_streamer_range_chk
   int unsigned flagged_total;
 
   assign active = bag_valid && output_free;
-  assign taken_flags = index_flag & {take == 2'd2, take != '0};
+  assign taken_flags = (index_flag | extra_flag) & {take == 2'd2, take != '0};
 
   always_comb begin
     flagged_total = '0;
@@ -48,13 +53,13 @@ module mk_index_streamer_range_chk
 
   takes_within_bag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take != '0 |-> active && !stop && bag_count_t'(take) <= remaining);
+      take != '0 |-> active && !stop && COUNT_WIDTH'(take) <= remaining);
 
   // an index at the head moves unless its report waits for the log
   takes_when_possible :
   assert property (@(posedge clk) disable iff (!rst_n)
       active && !stop && index_count != '0 && (!weighted || weight_count != '0) &&
-      (log_free || !index_flag[0]) |-> take != '0 || finished);
+      (log_free || !(index_flag[0] || extra_flag[0])) |-> take != '0 || finished);
 
   // flags and log entries
   every_taken_flag_kept :
@@ -78,14 +83,24 @@ module mk_index_streamer_range_chk
 
   first_flagged_index_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      range_valid |-> index_flag != '0 &&
-      range_index == (index_flag[0] ? index_entry[0] : index_entry[1]));
+      range_valid && range_code == LOG_INDEX_RANGE |-> index_flag != '0 &&
+      range_index == (index_flag[0] || extra_flag[0] ? index_entry[0] : index_entry[1]));
+
+  first_flagged_bag_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_valid && range_code == LOG_BAG_RANGE |-> extra_flag != '0 &&
+      range_index == (index_flag[0] || extra_flag[0] ? extra_detail[0] : extra_detail[1]));
+
+  index_check_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_valid |-> range_code == (index_flag[0] || (!extra_flag[0] && index_flag[1]) ?
+      LOG_INDEX_RANGE : LOG_BAG_RANGE));
 
   // bag ends
   stop_under_abort_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       range_stop |-> range_valid && range_abort && finished &&
-      take == (index_flag[0] ? 2'd0 : 2'd1));
+      take == (index_flag[0] || extra_flag[0] ? 2'd0 : 2'd1));
 
   stop_ends_bag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,11 +108,13 @@ module mk_index_streamer_range_chk
 
   finish_at_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      finished |-> active && (stop || range_stop || bag_count_t'(take) == remaining));
+      finished |-> active && (stop || range_stop || COUNT_WIDTH'(take) == remaining));
 
 endmodule
 
-bind mk_index_streamer_range mk_index_streamer_range_chk u_mk_index_streamer_range_chk (
+bind mk_index_streamer_range mk_index_streamer_range_chk #(
+    .COUNT_WIDTH(COUNT_WIDTH)
+) u_mk_index_streamer_range_chk (
     .clk(clk),
     .rst_n(rst_n),
     .bag_valid(bag_valid),
@@ -109,6 +126,8 @@ bind mk_index_streamer_range mk_index_streamer_range_chk u_mk_index_streamer_ran
     .index_count(index_count),
     .index_entry(index_entry),
     .index_flag(index_flag),
+    .extra_flag(extra_flag),
+    .extra_detail(extra_detail),
     .weight_count(weight_count),
     .take(take),
     .weight_pop(weight_pop),
@@ -118,5 +137,6 @@ bind mk_index_streamer_range mk_index_streamer_range_chk u_mk_index_streamer_ran
     .log_free(log_free),
     .range_valid(range_valid),
     .range_stop(range_stop),
-    .range_index(range_index)
+    .range_index(range_index),
+    .range_code(range_code)
 );

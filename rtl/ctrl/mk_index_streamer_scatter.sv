@@ -265,6 +265,7 @@ module mk_index_streamer_scatter
   bag_count_t remaining;
   logic finished;
   logic [1:0] take;
+  log_code_e range_code_unused;
 
   assign bag_pop = bag_used != '0 && bag_ready[bag_read] && (!current_valid || finished);
 
@@ -308,6 +309,8 @@ module mk_index_streamer_scatter
       .index_count(index_count),
       .index_entry(index_entry),
       .index_flag(index_flag),
+      .extra_flag(2'b00),
+      .extra_detail('0),
       .weight_count(weight_count),
       .take(take),
       .weight_pop(weight_pop),
@@ -318,7 +321,8 @@ module mk_index_streamer_scatter
       .range_valid(range_valid),
       .range_stop(range_stop),
       .range_slot(range_slot),
-      .range_index(range_index)
+      .range_index(range_index),
+      .range_code(range_code_unused)
   );
 
   // flagged indices are dropped here, and a bag cut by a stop or an abort ends with what it took

@@ -19,10 +19,12 @@ rtl/ctrl/mk_index_streamer_scan.sv
 rtl/ctrl/mk_index_streamer_range.sv
 rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
+rtl/ctrl/mk_index_streamer_adagrad.sv
 rtl/ctrl/mk_index_streamer.sv
 rtl/ctrl/mk_index_streamer_fetch_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_index_streamer_range_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv
+rtl/ctrl/mk_index_streamer_adagrad_chk.sv
 rtl/ctrl/mk_index_streamer_chk.sv

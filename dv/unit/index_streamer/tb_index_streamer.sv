@@ -27,6 +27,16 @@ module tb_index_streamer;
     bit last;
   } scatter_record_t;
 
+  // one record an adagrad job owes a port
+  typedef struct {
+    longint unsigned position;
+    longint unsigned row;
+    logic [31:0] weight;
+    bit drop;
+    logic [ADDR_WIDTH-1:0] gradient;
+    bit last;
+  } adagrad_record_t;
+
   class job_c;
     int number;
     int slot;
@@ -86,6 +96,14 @@ module tb_index_streamer;
     bit port_cut[2];
     int stream_ends[2];
     int terminates[2];
+
+    // adagrad positions, the model's records per port and the expected range reports
+    longint unsigned positions;
+    longint unsigned bag_numbers[];
+    adagrad_record_t adagrad_expected[2][$];
+    longint unsigned bag_positions[$];
+    longint unsigned bag_logs[$];
+    bit error_on_bag;
 
     function new(int job_number);
       number = job_number;
@@ -194,6 +212,9 @@ module tb_index_streamer;
   int seen_scatter_records;
   int seen_stream_ends;
   int seen_cuts;
+  int seen_adagrad_records;
+  int seen_runs;
+  int seen_drops;
   logic [255:0] memory[longint unsigned];
   bit error_beats[longint unsigned];
   read_t reads[4][$];
@@ -471,6 +492,13 @@ module tb_index_streamer;
   endtask
 
   task automatic submit(job_c job);
+    if (job.desc.adagrad) begin
+      store_adagrad_job(job);
+      adagrad_model(job);
+      start_queue.push_back(job);
+      phase_jobs.push_back(job);
+      return;
+    end
     find_offset_error(job);
     store_job(job);
     if (job.error == ERROR_NONE) find_range_error(job);
@@ -498,7 +526,8 @@ module tb_index_streamer;
     case (array)
       ARRAY_OFFSET: begin
         low  = 64'(job.desc.offset_base);
-        high = low + longint'(job.bags + 1) * longint'(job.width);
+        high = low + (job.desc.adagrad ? job.positions : longint'(job.bags + 1)) *
+            longint'(job.width);
       end
       ARRAY_INDEX: begin
         low  = 64'(job.desc.index_base) + job.first_position * job.width;
@@ -526,7 +555,19 @@ module tb_index_streamer;
     end
   end
 
+  // an adagrad job runs alone, as the job engine starts it
+  function automatic bit start_blocked();
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (slot_job[slot] != null || free_at[slot] >= 0) begin
+        if (start_queue[0].desc.adagrad) return 1'b1;
+        if (slot_job[slot] != null && slot_job[slot].desc.adagrad) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic present_start();
+    if (start_blocked()) return;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       if (slot_job[slot] == null && free_at[slot] < 0) begin
         job_c job;
@@ -648,6 +689,10 @@ module tb_index_streamer;
       job = all_jobs[int'(log.entry.seq)];
       case (log.entry.code)
         LOG_INDEX_RANGE: job.range_logs.push_back(log.entry.detail);
+        LOG_BAG_RANGE: begin
+          if (!job.desc.adagrad) $fatal(1, "bag number log of job %0d", job.number);
+          job.bag_logs.push_back(log.entry.detail);
+        end
         LOG_OFFSET: job.offset_logs.push_back(log.entry.detail);
         LOG_ARRAY_READ: job.array_logs.push_back(log.entry.detail);
         default: $fatal(1, "log code %0d", log.entry.code);
@@ -822,6 +867,10 @@ module tb_index_streamer;
       take_scatter_header(job, port, value);
       return;
     end
+    if (job.desc.adagrad) begin
+      take_adagrad_header(job, port, value);
+      return;
+    end
     bag = int'(value.number);
     if (bag >= job.bags || job.bag_sent[bag]) begin
       $fatal(1, "job %0d bag %0d sent twice or beyond the job", job.number, bag);
@@ -936,9 +985,21 @@ module tb_index_streamer;
     longint unsigned position;
     longint unsigned index;
     bit flagged;
-    if (port_open[port].size() == 0) $fatal(1, "record on port %0d with no open bag", port);
+    // adagrad records come without a header
+    if (port_open[port].size() == 0) begin
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        if (slot_job[slot] != null && slot_job[slot].desc.adagrad) job = slot_job[slot];
+      end
+      if (job == null) $fatal(1, "record on port %0d with no open bag", port);
+      take_adagrad_record(job, port, value);
+      return;
+    end
     job = all_jobs[int'(port_open[port][0].job)];
     bag = int'(port_open[port][0].bag);
+    if (job.desc.adagrad) begin
+      take_adagrad_record(job, port, value);
+      return;
+    end
     if (job.desc.scatter) begin
       take_scatter_record(job, port, bag, value);
       return;
@@ -1005,7 +1066,8 @@ module tb_index_streamer;
         // the port is chosen from queued_rows of the cycle before the header shows
         if (check_choice && header_valid[port] &&
             (!header_was_valid[port] || header_was_accepted[port]) &&
-            !(slot_job[header[port].slot] != null && slot_job[header[port].slot].desc.scatter))
+            !(slot_job[header[port].slot] != null && (slot_job[header[port].slot].desc.scatter ||
+                                                       slot_job[header[port].slot].desc.adagrad)))
         begin
           logic expected;
           expected = queued_rows_before[1] < queued_rows_before[0];
@@ -1167,6 +1229,10 @@ module tb_index_streamer;
   // end-of-phase checks of one job
   task automatic check_job(job_c job);
     int sent;
+    if (job.desc.adagrad) begin
+      check_adagrad_job(job);
+      return;
+    end
     if (job.desc.scatter) begin
       check_scatter_job(job);
       return;
@@ -1640,6 +1706,374 @@ module tb_index_streamer;
     if (rate < bound) $fatal(1, "scatter record rate %0.3f below %0.2f a cycle", rate, bound);
   endtask
 
+  // adagrad jobs: positions with an index, a bag number and an optional weight each
+  function automatic job_c make_adagrad_job(int positions, int bags, bit wide, bit weighted,
+                                            range_rule_e rule, int oor_percent,
+                                            int bag_oor_percent, bit sorted);
+    job_c job;
+    longint unsigned rows;
+    longint unsigned row;
+    int repeat_left;
+    job = make_job(0, 1, 0, wide, weighted, rule, 0);
+    job.desc.adagrad = 1'b1;
+    job.desc.pool = weighted ? POOL_WEIGHTED_SUM : POOL_SUM;
+    job.desc.bags = 32'(bags);
+    job.desc.positions = 32'(positions);
+    job.bags = bags;
+    job.positions = longint'(positions);
+    job.first_position = 0;
+    job.end_position = longint'(positions);
+    rows = 64'(job.desc.table_desc.rows);
+    job.indices = new[positions];
+    job.weights = new[positions];
+    job.bag_numbers = new[positions];
+    row = random64() % rows;
+    repeat_left = 0;
+    foreach (job.indices[position]) begin
+      longint unsigned value;
+      // sorted runs of one to five positions, or rows drawn from a few so that runs recur
+      if (sorted) begin
+        if (repeat_left == 0) begin
+          row = (row + longint'($urandom_range(1, 40))) % rows;
+          repeat_left = $urandom_range(1, 5);
+        end
+        repeat_left--;
+        value = row;
+      end else begin
+        value = (64'(job.number) * 64'h9E37 + longint'($urandom_range(0, 5))) % rows;
+      end
+      if ($urandom_range(0, 999) < oor_percent * 10) begin
+        case ($urandom_range(0, 2))
+          0: value = rows;
+          1: value = rows + longint'($urandom_range(1, 1000));
+          default: value = wide ? random64() | (64'd1 << 63) : rows + longint'($urandom_range(1, 9));
+        endcase
+      end
+      if (!wide) value = value & 64'hFFFF_FFFF;
+      job.indices[position] = value;
+      job.weights[position] = $urandom();
+      if (bags != 0 && $urandom_range(0, 999) >= bag_oor_percent * 10) begin
+        job.bag_numbers[position] = longint'($urandom_range(0, bags - 1));
+      end else begin
+        case ($urandom_range(0, 2))
+          0: job.bag_numbers[position] = longint'(bags);
+          1: job.bag_numbers[position] = longint'(bags) + longint'($urandom_range(1, 1000));
+          default:
+          job.bag_numbers[position] = wide ? random64() | (64'd1 << 62) : 64'hFFFF_FFFF;
+        endcase
+      end
+    end
+    return job;
+  endfunction
+
+  task automatic store_adagrad_job(job_c job);
+    foreach (job.indices[position]) begin
+      write_value(64'(job.desc.index_base) + longint'(position) * job.width, job.indices[position],
+                  job.width);
+      write_value(64'(job.desc.offset_base) + longint'(position) * job.width,
+                  job.bag_numbers[position], job.width);
+      if (job.weighted()) begin
+        write_value(64'(job.desc.weight_base) + longint'(position) * 4,
+                    64'(job.weights[position]), 4);
+      end
+    end
+  endtask
+
+  // records per port from the specification: out-of-range indices removed, a run is the
+  // remaining positions of one index in a row, and its last position carries last
+  function automatic void adagrad_model(job_c job);
+    adagrad_record_t kept[$];
+    longint unsigned rows;
+    rows = 64'(job.desc.table_desc.rows);
+    for (int port = 0; port < 2; port++) job.adagrad_expected[port].delete();
+    job.range_indices.delete();
+    job.bag_positions.delete();
+    for (longint unsigned position = 0; position < job.positions; position++) begin
+      longint unsigned index;
+      longint unsigned bag;
+      adagrad_record_t entry;
+      index = index_at(job, position);
+      bag = read_value(64'(job.desc.offset_base) + position * job.width, job.width);
+      if (index >= rows) begin
+        if (job.desc.range_rule == RANGE_ABORT) begin
+          job.error = ERROR_INDEX;
+          job.error_index = index;
+          job.error_on_bag = 1'b0;
+          break;
+        end
+        job.range_indices.push_back(index);
+        continue;
+      end
+      entry.drop = bag >= longint'(job.bags);
+      if (entry.drop) begin
+        if (job.desc.range_rule == RANGE_ABORT) begin
+          job.error = ERROR_INDEX;
+          job.error_index = position;
+          job.error_on_bag = 1'b1;
+          break;
+        end
+        job.bag_positions.push_back(position);
+      end
+      entry.position = position;
+      entry.row = index;
+      entry.weight = job.weighted() ? weight_at(job, position) : WEIGHT_ONE;
+      entry.gradient = ADDR_WIDTH'(64'(job.desc.output_base) + bag * 64'(job.desc.output_stride));
+      entry.last = 1'b1;
+      if (kept.size() != 0) kept[$].last = kept[$].row != index;
+      kept.push_back(entry);
+    end
+    foreach (kept[entry]) job.adagrad_expected[^kept[entry].row].push_back(kept[entry]);
+  endfunction
+
+  task automatic take_adagrad_header(job_c job, int port, bag_header_t value);
+    if (port == 2) $fatal(1, "adagrad job %0d sent a bag to the output writer", job.number);
+    if (!value.stream_end) $fatal(1, "adagrad job %0d sent a bag header", job.number);
+    if (job.stream_ends[port] != 0) $fatal(1, "job %0d ended twice on port %0d", job.number, port);
+    job.stream_ends[port]++;
+    seen_stream_ends++;
+    port_open[port].push_back('{job: 16'(job.number), bag: STREAM_END_BAG});
+  endtask
+
+  task automatic take_adagrad_record(job_c job, int port, index_record_t value);
+    adagrad_record_t entry;
+    // the end-of-stream header may come ahead of the last records, never the terminate record
+    if (value.terminate) begin
+      if (!value.last || port_open[port].size() == 0 || port_open[port][0].bag != STREAM_END_BAG)
+      begin
+        $fatal(1, "job %0d port %0d terminate record without its stream end", job.number, port);
+      end
+      if (!job.stopped() && job.record_seen[port] != job.adagrad_expected[port].size()) begin
+        $fatal(1, "job %0d ended port %0d after %0d of %0d records", job.number, port,
+               job.record_seen[port], job.adagrad_expected[port].size());
+      end
+      job.terminates[port]++;
+      seen_terminate++;
+      void'(port_open[port].pop_front());
+      return;
+    end
+    if (value.out_of_range) begin
+      $fatal(1, "job %0d port %0d record out of range", job.number, port);
+    end
+    if (job.terminates[port] != 0 || job.port_cut[port]) begin
+      $fatal(1, "job %0d port %0d record after its stream end or cut", job.number, port);
+    end
+    if (job.record_seen[port] >= job.adagrad_expected[port].size()) begin
+      $fatal(1, "job %0d port %0d record %h beyond its %0d records", job.number, port, value.row,
+             job.adagrad_expected[port].size());
+    end
+    entry = job.adagrad_expected[port][job.record_seen[port]];
+    if (value.row != ROW_COUNT_WIDTH'(entry.row) || value.weight != entry.weight ||
+        value.drop != entry.drop || (!entry.drop && value.gradient != entry.gradient)) begin
+      $fatal(1, "job %0d port %0d position %0d: row %h weight %h drop %0d gradient %h, expected %h %h %0d %h",
+             job.number, port, entry.position, value.row, value.weight, value.drop, value.gradient,
+             entry.row, entry.weight, entry.drop, entry.gradient);
+    end
+    // a stop may end a run early, and then nothing more of the job comes on that port
+    if (value.last != entry.last) begin
+      if (!value.last || !job.stopped()) begin
+        $fatal(1, "job %0d port %0d position %0d last %0d, expected %0d", job.number, port,
+               entry.position, value.last, entry.last);
+      end
+      job.port_cut[port] = 1'b1;
+      seen_cuts++;
+    end
+    if (value.drop) seen_drops++;
+    if (value.last) seen_runs++;
+    job.record_seen[port]++;
+    seen_adagrad_records++;
+    job.records++;
+    if (job.first_record_cycle < 0) job.first_record_cycle = cycle;
+    job.last_record_cycle = cycle;
+  endtask
+
+  task automatic check_adagrad_job(job_c job);
+    bit index_error;
+    if (job.stream_done_count != 1) begin
+      $fatal(1, "job %0d stream done %0d times", job.number, job.stream_done_count);
+    end
+    if (job.bags_sent_events != 0) $fatal(1, "adagrad job %0d counted bags sent", job.number);
+    index_error = job.error == ERROR_INDEX && !job.aborted;
+    for (int port = 0; port < 2; port++) begin
+      if (job.stream_ends[port] != 1 || job.terminates[port] != 1) begin
+        $fatal(1, "job %0d port %0d stream end %0d times, terminate %0d times", job.number, port,
+               job.stream_ends[port], job.terminates[port]);
+      end
+      if ((!job.stopped() || index_error) &&
+          (job.record_seen[port] != job.adagrad_expected[port].size() || job.port_cut[port])) begin
+        $fatal(1, "job %0d port %0d took %0d of %0d records", job.number, port,
+               job.record_seen[port], job.adagrad_expected[port].size());
+      end
+    end
+    if (index_error) begin
+      if (job.index_error_events != 1 || job.rows_flagged_events != 0 ||
+          job.range_logs.size() + job.bag_logs.size() != 1 ||
+          (job.error_on_bag ? job.bag_logs[0] : job.range_logs[0]) != job.error_index) begin
+        $fatal(1, "job %0d index error reported %0d times, %0d and %0d logs", job.number,
+               job.index_error_events, job.range_logs.size(), job.bag_logs.size());
+      end
+    end else begin
+      if (job.index_error_events != 0) $fatal(1, "job %0d unexpected index error", job.number);
+      if (job.stopped() ? !is_prefix(job.range_logs, job.range_indices) ||
+          !is_prefix(job.bag_logs, job.bag_positions) :
+          !same_list(job.range_logs, job.range_indices) ||
+          !same_list(job.bag_logs, job.bag_positions)) begin
+        $fatal(1, "job %0d range logs %0d and %0d, expected %0d and %0d", job.number,
+               job.range_logs.size(), job.bag_logs.size(), job.range_indices.size(),
+               job.bag_positions.size());
+      end
+      if (job.rows_flagged_events != job.range_logs.size() + job.bag_logs.size()) begin
+        $fatal(1, "job %0d rows_flagged %0d, range logs %0d", job.number, job.rows_flagged_events,
+               job.range_logs.size() + job.bag_logs.size());
+      end
+    end
+    seen_flagged += job.range_logs.size() + job.bag_logs.size();
+    if (job.offset_error_events != 0 || job.offset_logs.size() != 0) begin
+      $fatal(1, "adagrad job %0d reported an offset error", job.number);
+    end
+    if (job.error == ERROR_ARRAY) begin
+      if (!job.array_error_sent) $fatal(1, "job %0d never read its error beat", job.number);
+      if (job.array_error_events != 1 || job.array_logs.size() != 1 ||
+          job.array_logs[0] != job.array_error_address) begin
+        $fatal(1, "job %0d array error reported %0d times", job.number, job.array_error_events);
+      end
+    end else if (job.array_error_events != 0 || job.array_logs.size() != 0) begin
+      $fatal(1, "job %0d unexpected array error", job.number);
+    end
+  endtask
+
+  task automatic phase_adagrad_runs();
+    set_traffic(80, 70, 90, 10, 5, 120);
+    for (int index = 0; index < 12; index++) begin
+      submit(make_adagrad_job($urandom_range(1, 300), $urandom_range(1, 50), 1'(index % 2),
+                              1'(index / 2 % 2), RANGE_ZERO, index < 6 ? 0 : 10,
+                              index < 6 ? 0 : 10, index % 3 != 2));
+    end
+    run_phase("adagrad_runs");
+  endtask
+
+  // runs at the ends of the arrays, one position, one row throughout, and no bags at all
+  task automatic phase_adagrad_edges();
+    job_c job;
+    set_traffic(60, 60, 70, 30, 5, 60);
+    submit(make_adagrad_job(1, 1, 1'b0, 1'b0, RANGE_ZERO, 0, 0, 1'b1));
+    submit(make_adagrad_job(2, 3, 1'b1, 1'b1, RANGE_ZERO, 0, 0, 1'b1));
+    job = make_adagrad_job(150, 4, 1'b1, 1'b0, RANGE_ZERO, 0, 0, 1'b1);
+    foreach (job.indices[position]) job.indices[position] = job.indices[0];
+    submit(job);
+    job = make_adagrad_job(97, 4, 1'b0, 1'b1, RANGE_ZERO, 0, 0, 1'b1);
+    foreach (job.indices[position]) job.indices[position] = job.indices[position/2];
+    submit(job);
+    submit(make_adagrad_job(60, 0, 1'b0, 1'b0, RANGE_ZERO, 5, 0, 1'b1));
+    // the last positions removed, so the look-ahead ends on an earlier run
+    job = make_adagrad_job(40, 8, 1'b1, 1'b1, RANGE_ZERO, 0, 0, 1'b1);
+    for (int position = 37; position < 40; position++) begin
+      job.indices[position] = 64'(job.desc.table_desc.rows) + 64'(position);
+    end
+    submit(job);
+    // out-of-range indices inside runs join the two halves into one run
+    job = make_adagrad_job(50, 8, 1'b0, 1'b0, RANGE_ZERO, 0, 5, 1'b1);
+    for (int position = 1; position < 48; position += 3) begin
+      job.indices[position] = 64'(job.desc.table_desc.rows) & 64'hFFFF_FFFF;
+      job.indices[position+1] = job.indices[position-1];
+    end
+    submit(job);
+    run_phase("adagrad_edges");
+  endtask
+
+  task automatic phase_adagrad_range_abort();
+    set_traffic(80, 70, 90, 10, 5, 80);
+    for (int index = 0; index < 8; index++) begin
+      job_c job;
+      int position;
+      job = make_adagrad_job($urandom_range(4, 200), $urandom_range(1, 30), 1'(index / 2 % 2),
+                             1'(index % 3 == 0), RANGE_ABORT, 0, 0, index % 4 != 3);
+      position = $urandom_range(0, int'(job.positions) - 1);
+      if (index % 2 == 0) job.indices[position] = 64'(job.desc.table_desc.rows) + 64'(index);
+      else job.bag_numbers[position] = longint'(job.bags) + longint'(index);
+      submit(job);
+    end
+    // under the abort rule every position of a job without bags aborts it
+    submit(make_adagrad_job(30, 0, 1'b1, 1'b0, RANGE_ABORT, 0, 0, 1'b1));
+    run_phase("adagrad_range_abort");
+  endtask
+
+  task automatic phase_adagrad_errors();
+    set_traffic(80, 80, 90, 10, 5, 80);
+    for (int index = 0; index < 6; index++) begin
+      job_c job;
+      longint unsigned position;
+      job = make_adagrad_job($urandom_range(20, 200), $urandom_range(1, 30), 1'($urandom_range(0, 1)),
+                             index % 3 == 2, RANGE_ZERO, 3, 3, 1'b1);
+      job.error = ERROR_ARRAY;
+      position = longint'($urandom_range(0, int'(job.positions) - 1));
+      case (index % 3)
+        0: job.error_beat = (64'(job.desc.offset_base) + position * job.width) >> 5;
+        1: job.error_beat = (64'(job.desc.index_base) + position * job.width) >> 5;
+        default: job.error_beat = (64'(job.desc.weight_base) + position * 4) >> 5;
+      endcase
+      error_beats[job.error_beat] = 1'b1;
+      submit(job);
+    end
+    run_phase("adagrad_errors");
+  endtask
+
+  task automatic phase_adagrad_abort();
+    set_traffic(70, 70, 90, 10, 20, 200);
+    for (int index = 0; index < 8; index++) begin
+      job_c job;
+      job = make_adagrad_job($urandom_range(50, 400), $urandom_range(1, 40), 1'($urandom_range(0, 1)),
+                             1'($urandom_range(0, 1)), RANGE_ZERO, 3, 3, 1'(index % 2));
+      case (index % 4)
+        0: job.abort_delay = -2;
+        1: job.abort_delay = longint'($urandom_range(0, 30));
+        2: job.abort_delay = longint'($urandom_range(30, 300));
+        default: job.abort_delay = longint'($urandom_range(300, 900));
+      endcase
+      submit(job);
+    end
+    run_phase("adagrad_abort");
+  endtask
+
+  // adagrad jobs between gather and scatter-add jobs, and one port slow
+  task automatic phase_adagrad_mixed();
+    set_traffic(70, 70, 80, 20, 5, 120);
+    for (int index = 0; index < 12; index++) begin
+      case (index % 3)
+        0: submit(make_adagrad_job($urandom_range(1, 200), $urandom_range(1, 20), 1'($urandom_range(0, 1)),
+                                   1'($urandom_range(0, 1)), RANGE_ZERO, 5, 5, 1'($urandom_range(0, 1))));
+        1: submit(make_scatter_job($urandom_range(1, 40), $urandom_range(1, 30), 15,
+                                   1'($urandom_range(0, 1)), scatter_pool($urandom_range(0, 2)),
+                                   RANGE_ZERO, 5, 20));
+        default: submit(make_job($urandom_range(1, 40), $urandom_range(1, 30), 15,
+                                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), RANGE_ZERO, 5));
+      endcase
+    end
+    run_phase("adagrad_mixed");
+    set_traffic(100, 100, 100, 0, 5, 40);
+    for (int round = 0; round < 2; round++) begin
+      port_ready_percent[round] = 10;
+      for (int index = 0; index < 3; index++) begin
+        submit(make_adagrad_job(300, 20, 1'($urandom_range(0, 1)), 1'b1, RANGE_ZERO, 2, 2,
+                                1'(index != 2)));
+      end
+      run_phase(round == 0 ? "adagrad_port0_slow" : "adagrad_port1_slow");
+      port_ready_percent = '{100, 100};
+    end
+  endtask
+
+  task automatic adagrad_throughput(bit wide, bit weighted, real bound);
+    job_c job;
+    real rate;
+    set_traffic(100, 100, 100, 0, 200, 264);
+    job = make_adagrad_job(6000, 64, wide, weighted, RANGE_ZERO, 0, 0, 1'b1);
+    submit(job);
+    run_phase("adagrad_throughput");
+    rate = real'(job.records) / real'(job.last_record_cycle - job.first_record_cycle + 1);
+    $display("adagrad throughput, wide %0d weighted %0d: %0d records in %0d cycles, %0.3f a cycle",
+             wide, weighted, job.records, job.last_record_cycle - job.first_record_cycle + 1, rate);
+    if (rate < bound) $fatal(1, "adagrad record rate %0.3f below %0.2f a cycle", rate, bound);
+  endtask
+
   // watchdog and sequence
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1677,12 +2111,23 @@ module tb_index_streamer;
     scatter_throughput(POOL_WEIGHTED_SUM, 40, 1.8);
     scatter_throughput(POOL_MEAN, 2, 1.6);
 
+    phase_adagrad_runs();
+    phase_adagrad_edges();
+    phase_adagrad_range_abort();
+    phase_adagrad_errors();
+    phase_adagrad_abort();
+    phase_adagrad_mixed();
+    adagrad_throughput(1'b1, 1'b1, 1.5);
+    adagrad_throughput(1'b0, 1'b0, 1.8);
+
     $display("bags on ports %0d and %0d, %0d empty to the writer (%0d on tied queued rows)",
              seen_port[0], seen_port[1], seen_empty, seen_ties);
     $display("%0d record pairs, %0d flagged records, %0d terminate records", seen_pairs,
              seen_flagged, seen_terminate);
     $display("%0d scatter-add records, %0d stream ends, %0d bags cut by a stop",
              seen_scatter_records, seen_stream_ends, seen_cuts);
+    $display("%0d adagrad records, %0d runs, %0d dropped positions", seen_adagrad_records,
+             seen_runs, seen_drops);
     $display("PASS");
     $finish;
   end
