@@ -16,7 +16,7 @@ module mk_regs_chk
     input logic table_write_enable,
     input logic table_enable,
     input logic [2:0] table_word,
-    input logic [31:0] table_read_word,
+    input logic [31:16] table_read_high,
     input logic [$clog2(ERROR_LOG_DEPTH+1)-1:0] log_count
 );
 
@@ -59,11 +59,11 @@ module mk_regs_chk
   // reserved descriptor bits
   momentum_high_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) table_word == 3'(TABLE_WORD_MOMENTUM_HI)
-      |-> table_read_word[31:ADDR_WIDTH-32] == '0);
+      |-> table_read_high[31:ADDR_WIDTH-32] == '0);
 
   shape_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) table_word == 3'(TABLE_WORD_SHAPE)
-      |-> table_read_word[31:16+DIM_WIDTH] == '0);
+      |-> table_read_high[31:16+DIM_WIDTH] == '0);
 
   // log
   log_bounded :
@@ -87,6 +87,6 @@ bind mk_regs mk_regs_chk regs_chk (
     .table_write_enable(table_block.table_write_enable),
     .table_enable(table_block.table_enable),
     .table_word(table_block.access_word),
-    .table_read_word(table_block.read_word),
+    .table_read_high(table_block.read_word[31:16]),
     .log_count(log_count)
 );
