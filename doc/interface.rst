@@ -926,7 +926,7 @@ A completion record is 32 bytes.
      - Decreasing offsets or an oversized bag.
    * - 6
      - ARRAY_ERROR
-     - Error response on an offset, index or weight read.
+     - Error response on an offset (Adagrad: bag-number), index or weight read.
    * - 7
      - INVALID
      - Invalid descriptor.
