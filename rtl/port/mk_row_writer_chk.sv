@@ -19,10 +19,14 @@ module mk_row_writer_chk
     // address decisions
     input logic                           issue_first,
     input logic                           issue_second,
+    input logic                           issue_momentum,
+    input logic                           row_done,
     input logic                           drop,
     input logic                           header_dead,
     input address_t                       header_address,
     input row_bytes_t                     header_length,
+    input logic                           header_momentum_valid,
+    input address_t                       header_momentum_address,
     input logic                           id_free,
     input logic       [    ROW_WIDTH-1:0] allocate_row,
     input logic                           response_last,
@@ -88,7 +92,33 @@ module mk_row_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue_first |-> !header_dead && id_free);
 
   one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({issue_first, issue_second, drop}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {issue_first, issue_second, issue_momentum, drop}
+  ));
+
+  // a row whose first burst is decided gets its momentum write, abort or not
+  logic [1:0] momentum_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) momentum_owed <= '0;
+    else
+      momentum_owed <= momentum_owed + 2'(row_done && header_momentum_valid) - 2'(issue_momentum);
+  end
+
+  momentum_after_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_momentum |-> momentum_owed == 2'd1 && header_momentum_valid);
+
+  momentum_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) momentum_owed <= 2'd1);
+
+  momentum_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      momentum_owed != '0 |-> !drop && !issue_first);
+
+  momentum_word_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_momentum |-> header_momentum_address[1:0] == '0);
 
   // bursts from their address decision to their last data beat, with the row around them
   address_t burst_address[BURSTS];
@@ -103,7 +133,7 @@ module mk_row_writer_chk
   logic [BURST_WIDTH-1:0] address_index;
   logic [BURST_WIDTH-1:0] data_index;
 
-  assign decide = issue_first || issue_second;
+  assign decide = issue_first || issue_second || issue_momentum;
   assign address_index = addressed[BURST_WIDTH-1:0];
   assign data_index = finished[BURST_WIDTH-1:0];
 
@@ -116,8 +146,10 @@ module mk_row_writer_chk
       beat_count <= '0;
     end else begin
       if (decide) begin
-        burst_row_start[decided[BURST_WIDTH-1:0]] <= header_address;
-        burst_row_end[decided[BURST_WIDTH-1:0]] <= header_address + address_t'(header_length);
+        burst_row_start[decided[BURST_WIDTH-1:0]] <=
+            issue_momentum ? header_momentum_address : header_address;
+        burst_row_end[decided[BURST_WIDTH-1:0]] <= issue_momentum ?
+            header_momentum_address + address_t'(4) : header_address + address_t'(header_length);
         decided <= decided + 1'b1;
       end
       if (awvalid && awready) begin
@@ -293,10 +325,14 @@ bind mk_row_writer mk_row_writer_chk u_mk_row_writer_chk (
     .word_last(drain.word_last),
     .issue_first(issue_first),
     .issue_second(issue_second),
+    .issue_momentum(issue_momentum),
+    .row_done(row_done),
     .drop(drop),
     .header_dead(header_dead),
     .header_address(header.address),
     .header_length(header_length),
+    .header_momentum_valid(header.momentum_valid),
+    .header_momentum_address(header.momentum_address),
     .id_free(id_free),
     .allocate_row(u_response.allocate_row),
     .response_last(u_response.response_last),

@@ -8,6 +8,7 @@ module mk_row_writer_pack
     input  logic                              row_valid,
     output logic                              row_ready,
     input  logic                              row_drop,
+    input  logic                              row_momentum,
     input  row_format_e                       row_format,
     input  logic        [                5:0] row_offset,
     input  row_bytes_t                        row_length,
@@ -26,6 +27,7 @@ module mk_row_writer_pack
     output logic [ROW_DATA_WIDTH-1:0] beat_data,
     output logic [ROW_BEAT_BYTES-1:0] beat_strobe,
     output logic                      beat_last,
+    output logic                      beat_momentum,
 
     output logic busy
 );
@@ -42,6 +44,7 @@ module mk_row_writer_pack
     logic data;
     logic first;
     logic last;
+    logic momentum;
     logic [5:0] offset;
     logic full;
     logic [5:0] limit;
@@ -50,6 +53,7 @@ module mk_row_writer_pack
   // current row
   logic active;
   logic drop;
+  logic momentum;
   logic fp32_row;
   logic bf16_row;
   logic [5:0] offset;
@@ -114,6 +118,7 @@ module mk_row_writer_pack
   always_ff @(posedge clk) begin
     if (row_take) begin
       drop <= row_drop;
+      momentum <= row_momentum;
       fp32_row <= row_format == FORMAT_FP32;
       bf16_row <= row_format == FORMAT_BF16;
       offset <= row_offset;
@@ -133,12 +138,13 @@ module mk_row_writer_pack
   assign issue_limit = row_span(offset, length) - {index, 6'b000000};
 
   always_comb begin
-    issue_token.data   = data_token;
-    issue_token.first  = index == '0;
-    issue_token.last   = last_token || index == first_beats - 1'b1;
+    issue_token.data = data_token;
+    issue_token.first = index == '0;
+    issue_token.last = last_token || index == first_beats - 1'b1;
+    issue_token.momentum = last_token && momentum;
     issue_token.offset = offset;
-    issue_token.full   = issue_limit[13:6] != '0;
-    issue_token.limit  = issue_limit[5:0];
+    issue_token.full = issue_limit[13:6] != '0;
+    issue_token.limit = issue_limit[5:0];
   end
 
   // chunk select
@@ -238,15 +244,15 @@ module mk_row_writer_pack
 
   mk_fifo #(
       .DEPTH(BEAT_FIFO_DEPTH),
-      .WIDTH(1 + ROW_BEAT_BYTES + ROW_DATA_WIDTH)
+      .WIDTH(2 + ROW_BEAT_BYTES + ROW_DATA_WIDTH)
   ) beat_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .push(chunk_valid),
-      .push_data({chunk_token.last, strobe, aligned}),
+      .push_data({chunk_token.last, chunk_token.momentum, strobe, aligned}),
       .pop(beat_pop),
       .pop_valid(beat_valid),
-      .pop_data({beat_last, beat_strobe, beat_data}),
+      .pop_data({beat_last, beat_momentum, beat_strobe, beat_data}),
       .full(beat_fifo_full)
   );
 

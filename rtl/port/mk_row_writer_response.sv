@@ -15,6 +15,8 @@ module mk_row_writer_response
     input  slot_t    allocate_slot,
     input  address_t allocate_address,
     input  logic     allocate_split,
+    input  logic     allocate_momentum,
+    input  address_t allocate_momentum_address,
 
     // row dropped without a write, never in a cycle with a response
     input logic     drop,
@@ -44,11 +46,13 @@ module mk_row_writer_response
 
   typedef logic [RING_WIDTH:0] ring_pointer_t;
   typedef logic [ROW_WIDTH-1:0] row_t;
+  typedef logic [1:0] burst_count_t;
 
-  // rows of one id answer in issue order, so each id keeps a ring of its rows
+  // Rows of one id answer in issue order, so each id keeps a ring of its rows. A row's bursts
+  // and its momentum write go out on one id and answer in that order.
   ring_pointer_t write_pointer[IDS];
   ring_pointer_t read_pointer[IDS];
-  logic first_done[IDS];
+  burst_count_t answered[IDS];
   logic [IDS-1:0] id_room;
   logic [IDS-1:0] id_busy;
 
@@ -56,6 +60,7 @@ module mk_row_writer_response
   closing_t row_closing[ROWS];
   slot_t row_slot[ROWS];
   logic row_split[ROWS];
+  logic row_momentum[ROWS];
   logic row_failed[ROWS];
 
   always_comb begin
@@ -86,13 +91,24 @@ module mk_row_writer_response
 
   row_t allocate_row;
   row_t response_row;
+  burst_count_t row_bursts;
+  logic row_end;
+  logic momentum_end;
   logic response_last;
   logic row_error;
+  logic write_error;
 
   assign allocate_row = {free_id, write_pointer[free_id][RING_WIDTH-1:0]};
   assign response_row = {response_id, read_pointer[response_id][RING_WIDTH-1:0]};
-  assign response_last = response_valid && (!row_split[response_row] || first_done[response_id]);
+  assign row_bursts = row_split[response_row] ? 2'd2 : 2'd1;
+  assign row_end = response_valid && answered[response_id] == row_bursts - 1'b1;
+  assign momentum_end = response_valid && row_momentum[response_row] &&
+      answered[response_id] == row_bursts;
+  assign response_last = row_momentum[response_row] ? momentum_end : row_end;
   assign row_error = row_failed[response_row] || response_error;
+
+  // each write with an error response on any of its bursts is logged once
+  assign write_error = row_end && row_error || momentum_end && response_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,7 +116,7 @@ module mk_row_writer_response
       for (int id = 0; id < IDS; id++) begin
         write_pointer[id] <= '0;
         read_pointer[id] <= '0;
-        first_done[id] <= 1'b0;
+        answered[id] <= '0;
       end
     end else begin
       if (allocate) begin
@@ -110,9 +126,9 @@ module mk_row_writer_response
       if (response_valid) begin
         if (response_last) begin
           read_pointer[response_id] <= read_pointer[response_id] + 1'b1;
-          first_done[response_id]   <= 1'b0;
+          answered[response_id] <= '0;
         end else begin
-          first_done[response_id] <= 1'b1;
+          answered[response_id] <= answered[response_id] + 1'b1;
         end
       end
     end
@@ -123,26 +139,31 @@ module mk_row_writer_response
       row_closing[allocate_row] <= allocate_closing;
       row_slot[allocate_row] <= allocate_slot;
       row_split[allocate_row] <= allocate_split;
+      row_momentum[allocate_row] <= allocate_momentum;
       row_failed[allocate_row] <= 1'b0;
     end
-    if (response_valid && !response_last && response_error) row_failed[response_row] <= 1'b1;
+    if (response_valid && !row_end && !momentum_end && response_error) begin
+      row_failed[response_row] <= 1'b1;
+    end
   end
 
-  // the row address is read only for the log of a failed row
-  address_t error_address;
+  // the addresses are read only for the log of a failed write
+  address_t error_row_address;
+  address_t error_momentum_address;
+  logic error_momentum;
 
   mk_ram_1r1w #(
       .DEPTH(ROWS),
-      .WIDTH(ADDR_WIDTH),
+      .WIDTH(2 * ADDR_WIDTH),
       .MASK_WIDTH(1)
   ) u_addresses (
       .clk(clk),
-      .read_enable(response_last && row_error),
+      .read_enable(write_error),
       .read_address(response_row),
-      .read_data(error_address),
+      .read_data({error_momentum_address, error_row_address}),
       .write_enable(allocate),
       .write_address(allocate_row),
-      .write_data(allocate_address),
+      .write_data({allocate_momentum_address, allocate_address}),
       .write_mask(1'b1)
   );
 
@@ -158,14 +179,17 @@ module mk_row_writer_response
     end else begin
       status.written_valid <= response_last || drop;
       row_written <= response_last;
-      error_pending <= response_last && row_error;
+      error_pending <= write_error;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (response_valid) begin
+      error_slot <= row_slot[response_row];
+      error_momentum <= momentum_end;
+    end
     if (response_last) begin
       status.written_closing <= row_closing[response_row];
-      error_slot <= row_slot[response_row];
     end else if (drop) begin
       status.written_closing <= drop_closing;
     end
@@ -189,7 +213,7 @@ module mk_row_writer_response
           code: LOG_WRITE,
           source: PORT_INDEX == 0 ? SOURCE_PORT0 : SOURCE_PORT1,
           seq: jobs.job[error_slot].seq,
-          detail: 64'(error_address)
+          detail: 64'(error_momentum ? error_momentum_address : error_row_address)
       };
     end
   end

@@ -10,6 +10,8 @@ module tb_row_writer #(
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned MAX_OUTSTANDING_ROWS = 64;
   localparam longint unsigned SLOT_REGION = 64'h100_0000;
+  // momentum words of a slot's rows, 4 bytes a row, so neighbours share beats
+  localparam longint unsigned MOMENTUM_REGION = 64'h80_0000;
 
   // burst as the memory sees it
   typedef struct packed {
@@ -133,6 +135,9 @@ module tb_row_writer #(
   int unsigned row_bursts[CLOSING_IDS];
   int unsigned row_answered[CLOSING_IDS];
   bit row_error[CLOSING_IDS];
+  bit row_momentum[CLOSING_IDS];
+  address_t row_momentum_address[CLOSING_IDS];
+  logic [31:0] row_momentum_value[CLOSING_IDS];
   int row_id[CLOSING_IDS];
   logic [7:0] expected_byte[address_t];
   int byte_owner[address_t];
@@ -160,6 +165,7 @@ module tb_row_writer #(
   int unsigned error_percent;
   int unsigned failed_percent;
   int unsigned abort_period;
+  int unsigned momentum_percent;
   bit generating;
   bit started;
 
@@ -172,6 +178,9 @@ module tb_row_writer #(
   int unsigned rows_split;
   int unsigned rows_written_after_abort;
   int unsigned second_bursts_after_abort;
+  int unsigned momenta_written;
+  int unsigned momenta_with_errors;
+  int unsigned momenta_after_abort;
   int unsigned row_written_pulses;
   int unsigned write_error_pulses;
   int unsigned expected_write_errors;
@@ -268,6 +277,16 @@ module tb_row_writer #(
     row_error[closing] = 1'b0;
     row_id[closing] = -1;
     if (row_bursts[closing] == 2) rows_split++;
+    row_momentum[closing] = random_below(100) < momentum_percent;
+    row_momentum_address[closing] = table_base[slot] + address_t'(MOMENTUM_REGION + 4 * index);
+    row_momentum_value[closing] = random_word();
+    if (row_momentum[closing]) begin
+      for (int b = 0; b < 4; b++) begin
+        expected_byte[row_momentum_address[closing]+address_t'(b)] =
+            row_momentum_value[closing][8*b+:8];
+        byte_owner[row_momentum_address[closing]+address_t'(b)] = closing;
+      end
+    end
 
     for (int w = 0; w < int'(words); w++) begin
       lane_data_t word;
@@ -321,6 +340,9 @@ module tb_row_writer #(
           drain.row.address <= row_address[closing];
           drain.row.words <= bag_words(jobs.job[row_slot[closing]].table_desc.dim);
           drain.row.failed <= row_failed[closing];
+          drain.row.momentum_valid <= row_momentum[closing];
+          drain.row.momentum_address <= row_momentum_address[closing];
+          drain.row.momentum <= row_momentum_value[closing];
           headers_shown++;
         end else begin
           drain.row_valid <= 1'b0;
@@ -366,6 +388,7 @@ module tb_row_writer #(
         if (in_use[c] && jobs.aborted[row_slot[c]]) row_may_drop[c] = 1'b1;
       end
       if (dut.issue_second && jobs.aborted[dut.header.slot]) second_bursts_after_abort++;
+      if (dut.issue_momentum && jobs.aborted[dut.header.slot]) momenta_after_abort++;
     end
   end
 
@@ -419,22 +442,33 @@ module tb_row_writer #(
     end
   endtask
 
+  // the row's bursts answer first and its momentum write last, each write logged once
   task automatic take_response();
     burst_t burst;
     int owner;
+    bit error;
     burst = response_queue[axi.bid].pop_front();
     owner = burst.owner;
     row_answered[owner]++;
-    if (axi.bresp != AXI_RESP_OKAY) row_error[owner] = 1'b1;
-    if (row_answered[owner] == row_bursts[owner]) begin
-      rows_open_in_memory--;
-      if (row_error[owner]) begin
+    error = axi.bresp != AXI_RESP_OKAY;
+    if (row_answered[owner] <= row_bursts[owner]) begin
+      if (error) row_error[owner] = 1'b1;
+      if (row_answered[owner] == row_bursts[owner] && row_error[owner]) begin
         expected_logs.push_back(
             '{code: LOG_WRITE, source: PORT_INDEX == 0 ? SOURCE_PORT0 : SOURCE_PORT1,
             seq: jobs.job[row_slot[owner]].seq, detail: 64'(row_address[owner])});
         expected_write_errors++;
         rows_with_errors++;
       end
+    end else if (error) begin
+      expected_logs.push_back(
+          '{code: LOG_WRITE, source: PORT_INDEX == 0 ? SOURCE_PORT0 : SOURCE_PORT1,
+          seq: jobs.job[row_slot[owner]].seq, detail: 64'(row_momentum_address[owner])});
+      expected_write_errors++;
+      momenta_with_errors++;
+    end
+    if (row_answered[owner] == row_bursts[owner] + (row_momentum[owner] ? 1 : 0)) begin
+      rows_open_in_memory--;
     end
   endtask
 
@@ -509,20 +543,28 @@ module tb_row_writer #(
           if (row_failed[closing]) rows_failed++;
           rows_dropped++;
         end else begin
-          if (row_bytes_done[closing] != row_length[closing]) begin
+          automatic int unsigned momentum_bytes = row_momentum[closing] ? 4 : 0;
+          if (row_bytes_done[closing] != row_length[closing] + momentum_bytes) begin
             $fatal(1, "row %h reported written with %0d of %0d bytes", row_address[closing],
-                   row_bytes_done[closing], row_length[closing]);
+                   row_bytes_done[closing], row_length[closing] + momentum_bytes);
           end
-          if (row_answered[closing] != row_bursts[closing]) begin
+          if (row_answered[closing] != row_bursts[closing] + (row_momentum[closing] ? 1 : 0)) begin
             $fatal(1, "row %h reported written after %0d of %0d responses", row_address[closing],
                    row_answered[closing], row_bursts[closing]);
           end
           if (row_may_drop[closing] && !row_failed[closing]) rows_written_after_abort++;
+          if (row_momentum[closing]) momenta_written++;
           rows_written++;
         end
         for (int b = 0; b < int'(row_length[closing]); b++) begin
           expected_byte.delete(row_address[closing] + address_t'(b));
           byte_owner.delete(row_address[closing] + address_t'(b));
+        end
+        if (row_momentum[closing]) begin
+          for (int b = 0; b < 4; b++) begin
+            expected_byte.delete(row_momentum_address[closing] + address_t'(b));
+            byte_owner.delete(row_momentum_address[closing] + address_t'(b));
+          end
         end
         in_use[closing] = 1'b0;
         row_busy[row_slot[closing]][row_index[closing]] = 1'b0;
@@ -663,6 +705,10 @@ module tb_row_writer #(
     last_written = 0;
     error_percent = 0;
     failed_percent = 0;
+    momentum_percent = 0;
+    momenta_written = 0;
+    momenta_with_errors = 0;
+    momenta_after_abort = 0;
     clear_rows();
     jobs.active = '1;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
@@ -746,6 +792,61 @@ module tb_row_writer #(
     measure("fp16 dimension 128", 128, FORMAT_FP16, 0.95);
     measure("fp32 dimension 1024", 1024, FORMAT_FP32, 0.95);
 
+    // adagrad runs: every row followed by its momentum, W held back, errors on both writes
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      jobs.job[slot].scatter = 1'b0;
+      jobs.job[slot].adagrad = 1'b1;
+    end
+    random_tables();
+    momentum_percent = 100;
+    set_traffic(90, 90, 60, 15, 0, 200);
+    error_percent = 8;
+    failed_percent = 5;
+    generating = 1'b1;
+    wait_rows(1500);
+    drain_all();
+
+    // small rows whose momenta share beats, on both ports' kind of pitches, aborts now and then
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      set_table(slot, 8 + 8 * random_below(3), row_format_e'(slot % 3), slot < 2 ? 16 : 64);
+    end
+    set_traffic(100, 100, 80, 50, 50, 400);
+    error_percent = 3;
+    failed_percent = 3;
+    abort_period = 1500;
+    generating = 1'b1;
+    wait_rows(1500);
+    drain_all();
+    abort_period = 0;
+
+    // abort between a run's row and its momentum: the row's address waits, the job is aborted,
+    // and the momentum write must still follow
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      set_table(slot, 1024, FORMAT_FP32, 8192);
+      table_base[slot] = SLOT_REGION * (slot + 1) + 64'h800;
+    end
+    set_traffic(100, 100, 0, 100, 20, 100);
+    error_percent = 0;
+    failed_percent = 0;
+    generating = 1'b1;
+    while (!dut.issue_first) @(negedge clk);
+    generating = 1'b0;
+    wait_cycles(20);
+    forced_aborts = '1;
+    wait_cycles(5);
+    awready_percent = 100;
+    wait_cycles(300);
+    if (momenta_after_abort == 0) $fatal(1, "no momentum write issued after an abort");
+    forced_aborts = '0;
+    drain_all();
+
+    measure("fp16 dimension 128 with momenta", 128, FORMAT_FP16, 0.75);
+    momentum_percent = 0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      jobs.job[slot].adagrad = 1'b0;
+      jobs.job[slot].scatter = 1'b1;
+    end
+
     // reset with writes outstanding, then a row in the first cycle after reset
     random_tables();
     set_traffic(90, 90, 70, 70, 50, 300);
@@ -768,6 +869,12 @@ module tb_row_writer #(
     wait_rows(1500);
     drain_all();
 
+    if (momenta_written == 0 || momenta_with_errors == 0 || momenta_after_abort == 0) begin
+      $fatal(1, "momentum cases not reached: %0d written, %0d with errors, %0d after an abort",
+             momenta_written, momenta_with_errors, momenta_after_abort);
+    end
+    $display("%0d momenta written, %0d with write errors, %0d issued after an abort",
+             momenta_written, momenta_with_errors, momenta_after_abort);
     if (rows_split == 0 || rows_dropped == 0 || rows_failed == 0 || rows_with_errors == 0 ||
         rows_written_after_abort == 0 || second_bursts_after_abort == 0) begin
       $fatal(
