@@ -84,6 +84,7 @@ module formal_update_table (
       .occurrence_ready(occurrence_ready),
       .occurrence(occurrence),
       .occurrence_gradient('0),
+      .occurrence_momentum('0),
       .row(row),
       .close(close),
       .status(status),
@@ -177,6 +178,7 @@ module formal_update_table (
       (row.request.scatter.kind == ENTRY_OPEN || row.request.scatter.kind == ENTRY_JOIN);
   assign step_write = step_read + step_index_t'(step_count);
 
+  assign status.park_free = 1'b0;
   assign status.occurrence_valid = rst_n && step_done && step_count != '0;
   assign status.occurrence_destination = destination_t'(step_destination[step_read]);
   assign status.occurrence_bag_end = step_bag_end[step_read];
@@ -289,7 +291,8 @@ module formal_update_table (
       if (2'(k) < queue_count) begin
         if (queued[k].slot != job_slot || !job_started || queued[k].marker ||
             queued[k].cacheable || queued[k].leader_valid ||
-            queued[k].scatter.kind == ENTRY_GATHER) begin
+            !(queued[k].scatter.kind == ENTRY_GRADIENT || queued[k].scatter.kind == ENTRY_OPEN ||
+              queued[k].scatter.kind == ENTRY_JOIN)) begin
           queue_bad = 1'b1;
         end
         if (queued[k].scatter.kind != ENTRY_GRADIENT) begin
@@ -396,6 +399,9 @@ module formal_update_table (
       end
     end
     if (32'(job_dim) < MIN_DIM || 32'(job_dim) > MAX_DIM) pipeline_bad = 1'b1;
+
+    // the harness runs scatter-add jobs only, so no destination is held for a run's writes
+    if (u_table.destination_held != '0) pipeline_bad = 1'b1;
   end
 
   // the recency order is a total order

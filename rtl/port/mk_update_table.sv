@@ -11,6 +11,7 @@ module mk_update_table
     output logic occurrence_ready,
     input row_request_t occurrence,
     input address_t occurrence_gradient,
+    input address_t occurrence_momentum,
     mk_row_if.requester row,
     mk_close_if.table_side close,
     mk_update_status_if.table_side status,
@@ -38,7 +39,9 @@ module mk_update_table
     row_bytes_t bytes;
     row_format_e format;
     logic [31:0] weight;
+    logic drop;
     address_t gradient;
+    address_t momentum;
   } occurrence_t;
 
   // destinations a row of this many words can have, min(64, 128 / words)
@@ -94,6 +97,11 @@ module mk_update_table
   logic [CLOSING_COUNT-1:0] closing_valid;
   address_t closing_address[CLOSING_COUNT];
 
+  // run mode: a closed run keeps its destination until both of its writes are answered
+  logic [DESTINATION_COUNT-1:0] destination_held;
+  logic [CLOSING_COUNT-1:0] closing_run;
+  destination_t closing_destination[CLOSING_COUNT];
+
   // compare stage
   occurrence_t incoming;
   logic compare_valid;
@@ -132,13 +140,15 @@ module mk_update_table
     incoming.bytes = occurrence.bytes;
     incoming.format = occurrence.format;
     incoming.weight = occurrence.weight;
+    incoming.drop = occurrence.zero;
     incoming.gradient = occurrence_gradient;
+    incoming.momentum = occurrence_momentum;
   end
 
   // the accumulator, window and cache fields of a row have no meaning for an occurrence
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_occurrence;
-  assign unused_occurrence = ^{occurrence.bag, occurrence.zero, occurrence.cacheable,
+  assign unused_occurrence = ^{occurrence.bag, occurrence.cacheable,
       occurrence.leader_valid, occurrence.leader, occurrence.scatter};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -165,6 +175,7 @@ module mk_update_table
   output_format_e gradient_format;
   word_count_t words;
   logic action_aborted;
+  logic run_mode;
   limit_t limit;
   logic [DESTINATION_COUNT-1:0] destination_idle;
   logic [DESTINATION_COUNT-1:0] destination_free;
@@ -182,13 +193,14 @@ module mk_update_table
   assign gradient_format = jobs.job[action_row.slot].output_format;
   assign words = bag_words(dim);
   assign action_aborted = jobs.aborted[action_row.slot];
+  assign run_mode = jobs.job[action_row.slot].adagrad;
   assign limit = destination_limit(words);
 
   always_comb begin
     counts_zero = 1'b1;
     for (int d = 0; d < DESTINATION_COUNT; d++) begin
       destination_idle[d] = destination_valid[d] && destination_count[d] == '0;
-      destination_free[d] = !destination_valid[d] && limit_t'(d) < limit;
+      destination_free[d] = !destination_valid[d] && !destination_held[d] && limit_t'(d) < limit;
       if (destination_count[d] != '0) counts_zero = 1'b0;
     end
   end
@@ -230,7 +242,7 @@ module mk_update_table
 
   assign victim_index = destination_t'(victim_short);
 
-  // gradient ring
+  // gradient ring, bags in a scatter-add job and parking slots in an adagrad job
   gradient_word_t gradient_head;
   gradient_word_t gradient_tail;
   logic [RING_WIDTH-1:0] gradient_bags;
@@ -248,6 +260,7 @@ module mk_update_table
   logic need_gradient;
   logic joining;
   destination_t target;
+  logic closing_wait;
   logic waits;
   logic drop;
   logic drop_all;
@@ -261,22 +274,51 @@ module mk_update_table
   assign act = action_valid && !close.valid;
   assign live = act && !action_row.marker && !action_aborted;
   assign need_gradient = action_row.first && !gradient_sent;
-  assign joining = action_same || action_hit;
+  assign joining = !run_mode && (action_same || action_hit);
   assign target = action_same ? last_destination : action_destination;
-  assign waits = !joining && action_closing_hit && closing_valid[action_closing];
+  assign closing_wait = action_closing_hit && closing_valid[action_closing];
+  assign waits = !joining && closing_wait;
 
-  assign gradient_push = live && need_gradient && !queue_full && gradient_room;
-  assign join_push = live && !need_gradient && joining && !queue_full;
-  assign open_push = live && !need_gradient && !joining && !waits && free_any && !queue_full;
+  assign gradient_push = live && !run_mode && need_gradient && !queue_full && gradient_room;
+  assign join_push = live && !run_mode && !need_gradient && joining && !queue_full;
+  assign open_push = live && !run_mode && !need_gradient && !joining && !waits && free_any &&
+      !queue_full;
+
+  // A run issues its momentum read, its row read and then one gradient entry per position. The
+  // run's last position closes the destination in the cycle of its gradient entry and leaves, so
+  // the close is forwarded to the occurrence behind it in the compare stage. The close waits
+  // until the reorder buffer has taken the row read, so a closing row is never read.
+  typedef enum logic [1:0] {
+    RUN_MOMENTUM,
+    RUN_PARK,
+    RUN_GRADIENT
+  } run_step_e;
+
+  run_step_e run_step;
+  destination_t run_destination;
+  logic run_claim;
+  logic park_push;
+  logic run_push;
+  logic run_close;
+  logic close_forward;
+  logic park_waiting;
+
+  assign run_claim = live && run_mode && run_step == RUN_MOMENTUM && !closing_wait && free_any &&
+      gradient_room && !queue_full;
+  assign park_push = live && run_mode && run_step == RUN_PARK && !queue_full;
+  assign run_push = live && run_mode && run_step == RUN_GRADIENT && !queue_full &&
+      (!action_row.last || closing_free_any && !park_waiting);
+  assign run_close = run_push && action_row.last;
+  assign close_forward = run_close && compare_valid && compare_same;
 
   // a close never moves the action stage on, so the next compare always sees it
   always_comb begin
     close_push = 1'b0;
     close_destination = victim_index;
-    if (act && action_row.marker && !action_aborted) begin
+    if (act && !run_mode && action_row.marker && !action_aborted) begin
       close_push = idle_any && closing_free_any;
       close_destination = idle_index;
-    end else if (live && !need_gradient && !joining && !waits && !free_any) begin
+    end else if (live && !run_mode && !need_gradient && !joining && !waits && !free_any) begin
       close_push = victim_any && closing_free_any;
     end
   end
@@ -287,8 +329,8 @@ module mk_update_table
   assign finish = act && action_row.marker && (action_aborted || !(|destination_valid)) &&
       !(|closing_valid) && !queue_valid && counts_zero && port_idle;
 
-  assign action_leave = drop || finish || join_push || open_push;
-  assign touch = join_push || open_push;
+  assign action_leave = drop || finish || join_push || open_push || run_push;
+  assign touch = join_push || open_push || run_claim;
   assign touch_index = joining ? target : free_index;
 
   always_ff @(posedge clk) begin
@@ -298,15 +340,19 @@ module mk_update_table
       action_closing_hit <= 1'b0;
       action_same <= 1'b0;
       gradient_sent <= 1'b0;
+      run_step <= RUN_MOMENTUM;
     end else if (compare_move) begin
       action_valid <= compare_valid;
       action_hit <= |destination_match;
-      action_closing_hit <= |closing_match;
+      action_closing_hit <= |closing_match || close_forward;
       action_same <= compare_same;
       gradient_sent <= 1'b0;
+      run_step <= compare_row.first ? RUN_MOMENTUM : RUN_GRADIENT;
     end else begin
       if (gradient_push) gradient_sent <= 1'b1;
       if (action_closing_hit && !closing_valid[action_closing]) action_closing_hit <= 1'b0;
+      if (run_claim) run_step <= RUN_PARK;
+      if (park_push) run_step <= RUN_GRADIENT;
     end
   end
 
@@ -314,13 +360,17 @@ module mk_update_table
     if (compare_move && compare_valid) begin
       action_row <= compare_row;
       action_destination <= encode_destination(destination_match);
-      action_closing <= encode_closing(closing_match);
+      action_closing <= close_forward ? closing_free_index : encode_closing(closing_match);
     end
     if (touch) last_destination <= touch_index;
+    if (run_claim) run_destination <= free_index;
   end
 
   // requests to the reorder buffer
   row_request_t push_request;
+  acc_word_t run_base;
+
+  assign run_base = acc_word_t'(run_destination) * acc_word_t'(words);
 
   always_comb begin
     push_request = '0;
@@ -331,7 +381,32 @@ module mk_update_table
     push_request.bytes = action_row.bytes;
     push_request.format = action_row.format;
     push_request.scatter.gradient = current_gradient;
-    if (gradient_push) begin
+    if (run_mode) begin
+      push_request.bag = run_base;
+      push_request.scatter.destination = run_destination;
+      if (run_step == RUN_MOMENTUM) begin
+        push_request.weight = '0;
+        push_request.last_row = 1'b0;
+        push_request.address = action_row.momentum;
+        push_request.bytes = row_bytes_t'(4);
+        push_request.format = FORMAT_FP32;
+        push_request.bag = acc_word_t'(free_index) * acc_word_t'(words);
+        push_request.scatter.kind = ENTRY_MOMENTUM;
+        push_request.scatter.destination = free_index;
+        push_request.scatter.gradient = gradient_head;
+      end else if (run_step == RUN_PARK) begin
+        push_request.weight = '0;
+        push_request.last_row = 1'b0;
+        push_request.scatter.kind = ENTRY_PARK;
+      end else begin
+        push_request.first_row = action_row.first;
+        push_request.zero = action_row.drop;
+        push_request.address = action_row.gradient;
+        push_request.format = row_format_e'({1'b0, gradient_format});
+        push_request.bytes = row_bytes(dim, push_request.format);
+        push_request.scatter.kind = ENTRY_RUN_GRADIENT;
+      end
+    end else if (gradient_push) begin
       push_request.weight = '0;
       push_request.last_row = 1'b0;
       push_request.address = action_row.gradient;
@@ -359,7 +434,7 @@ module mk_update_table
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(gradient_push || join_push || open_push),
+      .push(gradient_push || join_push || open_push || run_claim || park_push || run_push),
       .push_data(push_request),
       .pop(row.valid && row.ready),
       .pop_valid(queue_valid),
@@ -368,6 +443,12 @@ module mk_update_table
   );
 
   assign row.valid = queue_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) park_waiting <= 1'b0;
+    else if (park_push) park_waiting <= 1'b1;
+    else if (row.valid && row.ready && row.request.scatter.kind == ENTRY_PARK) park_waiting <= 1'b0;
+  end
 
   // entry and release information is for the window of gather rows
   /* verilator lint_off UNUSEDSIGNAL */
@@ -378,7 +459,7 @@ module mk_update_table
   // close request, held until the datapath takes it
   always_ff @(posedge clk) begin
     if (!rst_n) close.valid <= 1'b0;
-    else if (close_push) close.valid <= 1'b1;
+    else if (close_push || run_close) close.valid <= 1'b1;
     else if (close.ready) close.valid <= 1'b0;
   end
 
@@ -390,31 +471,58 @@ module mk_update_table
       close.request.base <= acc_word_t'(close_destination) * acc_word_t'(words);
       close.request.words <= words;
       close.request.address <= destination_address[close_destination];
+      close.request.adagrad <= 1'b0;
+      close.request.park <= '0;
+      close.request.momentum_address <= '0;
+    end else if (run_close) begin
+      close.request.slot <= action_row.slot;
+      close.request.destination <= run_destination;
+      close.request.closing <= closing_free_index;
+      close.request.base <= run_base;
+      close.request.words <= words;
+      close.request.address <= action_row.address;
+      close.request.adagrad <= 1'b1;
+      close.request.park <= current_gradient;
+      close.request.momentum_address <= action_row.momentum;
     end
   end
 
   // destinations
+  logic written_run;
+  destination_t written_destination;
+
+  assign written_run = status.written_valid && closing_run[status.written_closing];
+  assign written_destination = closing_destination[status.written_closing];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       destination_valid <= '0;
+      destination_held  <= '0;
       for (int d = 0; d < DESTINATION_COUNT; d++) destination_count[d] <= '0;
     end else begin
       for (int d = 0; d < DESTINATION_COUNT; d++) begin
-        if (drop_all || (close_push && close_destination == destination_t'(d))) begin
+        if (drop_all || (close_push && close_destination == destination_t'(d)) ||
+            (run_close && run_destination == destination_t'(d))) begin
           destination_valid[d] <= 1'b0;
-        end else if (open_push && free_index == destination_t'(d)) begin
+        end else if ((open_push || run_claim) && free_index == destination_t'(d)) begin
           destination_valid[d] <= 1'b1;
         end
+        if (run_close && run_destination == destination_t'(d)) begin
+          destination_held[d] <= 1'b1;
+        end else if (written_run && written_destination == destination_t'(d)) begin
+          destination_held[d] <= 1'b0;
+        end
         destination_count[d] <= destination_count[d] +
-            count_t'(touch && touch_index == destination_t'(d)) -
-            count_t'(status.occurrence_valid && status.occurrence_destination == destination_t'(d));
+            count_t'((join_push || open_push) && touch_index == destination_t'(d)) -
+            count_t'(status.occurrence_valid && !run_mode &&
+                     status.occurrence_destination == destination_t'(d));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int d = 0; d < DESTINATION_COUNT; d++) begin
-      if (open_push && free_index == destination_t'(d)) begin
+      if ((open_push || run_claim) && free_index == destination_t'(d)) begin
         destination_address[d] <= action_row.address;
       end
     end
@@ -426,7 +534,7 @@ module mk_update_table
       closing_valid <= '0;
     end else begin
       for (int c = 0; c < CLOSING_COUNT; c++) begin
-        if (close_push && closing_free_index == closing_t'(c)) begin
+        if ((close_push || run_close) && closing_free_index == closing_t'(c)) begin
           closing_valid[c] <= 1'b1;
         end else if (status.written_valid && status.written_closing == closing_t'(c)) begin
           closing_valid[c] <= 1'b0;
@@ -439,14 +547,21 @@ module mk_update_table
     for (int c = 0; c < CLOSING_COUNT; c++) begin
       if (close_push && closing_free_index == closing_t'(c)) begin
         closing_address[c] <= destination_address[close_destination];
+        closing_run[c] <= 1'b0;
+      end else if (run_close && closing_free_index == closing_t'(c)) begin
+        closing_address[c] <= action_row.address;
+        closing_run[c] <= 1'b1;
+        closing_destination[c] <= run_destination;
       end
     end
   end
 
-  // gradient slots, freed with the last occurrence of each bag and cleared at the end of the job
+  // gradient slots, freed with the last occurrence of each bag or by the datapath once a run's
+  // parked row is applied, and cleared at the end of the job
   logic gradient_free;
 
-  assign gradient_free = status.occurrence_valid && status.occurrence_bag_end;
+  assign gradient_free = run_mode ? status.park_free :
+      status.occurrence_valid && status.occurrence_bag_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || finish) begin
@@ -454,14 +569,15 @@ module mk_update_table
       gradient_tail <= '0;
       gradient_bags <= '0;
     end else begin
-      if (gradient_push) gradient_head <= next_slot(gradient_head, words);
+      if (gradient_push || run_claim) gradient_head <= next_slot(gradient_head, words);
       if (gradient_free) gradient_tail <= next_slot(gradient_tail, gradient_words);
-      gradient_bags <= gradient_bags + RING_WIDTH'(gradient_push) - RING_WIDTH'(gradient_free);
+      gradient_bags <= gradient_bags + RING_WIDTH'(gradient_push || run_claim) -
+          RING_WIDTH'(gradient_free);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (gradient_push) begin
+    if (gradient_push || run_claim) begin
       current_gradient <= gradient_head;
       gradient_words   <= words;
     end
@@ -477,6 +593,7 @@ module mk_update_table
   end
 
   assign busy = compare_valid || action_valid || queue_valid || close.valid ||
-      |destination_valid || |closing_valid || !counts_zero || gradient_bags != '0;
+      |destination_valid || |destination_held || |closing_valid || !counts_zero ||
+      gradient_bags != '0;
 
 endmodule

@@ -41,7 +41,11 @@ module mk_update_table_chk
     input logic [RING_WIDTH-1:0] gradient_bags,
     input logic age_touch,
     input logic [AGE_INDEX_WIDTH-1:0] age_touch_index,
-    input logic [DESTINATION_COUNT-1:0] age_candidates
+    input logic [DESTINATION_COUNT-1:0] age_candidates,
+    input logic request_adagrad,
+    input logic queue_push,
+    input row_request_t queue_push_request,
+    input logic [DESTINATION_COUNT-1:0] destination_held
 );
 
   typedef logic [COUNT_WIDTH:0] steps_t;
@@ -53,7 +57,8 @@ module mk_update_table_chk
 
   assign step_issued = row_valid && row_ready &&
       (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_JOIN);
-  assign open_issued = row_valid && row_ready && request.scatter.kind == ENTRY_OPEN;
+  assign open_issued = row_valid && row_ready &&
+      (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_MOMENTUM);
   assign close_taken = close_valid && close_ready;
   assign job_done = port_done != '0;
 
@@ -234,7 +239,8 @@ module mk_update_table_chk
           32'(owned_base[d]) < 32'(request.bag) + 32'(request_words)) begin
         words_claimed_twice = 1'b1;
       end
-      if (row_valid && request.scatter.kind == ENTRY_JOIN &&
+      if (row_valid && (request.scatter.kind == ENTRY_JOIN ||
+                        request.scatter.kind == ENTRY_PARK) &&
           request.scatter.destination == destination_t'(d) &&
           (!owned[d] || request.bag != owned_base[d])) begin
         words_used_unowned = 1'b1;
@@ -377,6 +383,163 @@ module mk_update_table_chk
       row_valid |-> !request.cacheable && !request.leader_valid && !request.marker &&
       request.scatter.kind != ENTRY_GATHER);
 
+  // run mode
+  logic run_open;
+  logic expect_park;
+  destination_t run_destination;
+  logic [DESTINATION_COUNT-1:0] run_ended;
+  logic [DESTINATION_COUNT-1:0] held;
+  logic [CLOSING_COUNT-1:0] run_writing;
+  address_t write_momentum[CLOSING_COUNT];
+  logic [CLOSING_COUNT-1:0] closing_before;
+  destination_t push_destination;
+  entry_kind_e push_kind;
+
+  assign push_destination = queue_push_request.scatter.destination;
+  assign push_kind = queue_push_request.scatter.kind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_done) begin
+      run_open <= 1'b0;
+      expect_park <= 1'b0;
+    end else if (queue_push && push_kind == ENTRY_MOMENTUM) begin
+      run_open <= 1'b1;
+      expect_park <= 1'b1;
+      run_destination <= push_destination;
+    end else if (queue_push && push_kind == ENTRY_PARK) begin
+      expect_park <= 1'b0;
+    end else if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row) begin
+      run_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (!rst_n) begin
+        run_ended[d] <= 1'b0;
+        held[d] <= 1'b0;
+      end else begin
+        if (queue_push && push_destination == destination_t'(d)) begin
+          if (push_kind == ENTRY_MOMENTUM) run_ended[d] <= 1'b0;
+          if (push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row) run_ended[d] <= 1'b1;
+        end
+        if (close_taken && close_request.adagrad && close_request.destination == destination_t'(d)) begin
+          held[d] <= 1'b1;
+        end else if (written_valid && run_writing[written_closing] &&
+                     destination_t'(d) == held_destination(
+                written_closing
+            )) begin
+          held[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  destination_t closing_destination[CLOSING_COUNT];
+
+  function automatic destination_t held_destination(closing_t closing);
+    return closing_destination[closing];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (!rst_n) begin
+        run_writing[c] <= 1'b0;
+      end else if (close_taken && close_request.closing == closing_t'(c)) begin
+        run_writing[c] <= close_request.adagrad;
+      end else if (written_valid && written_closing == closing_t'(c)) begin
+        run_writing[c] <= 1'b0;
+      end
+      if (close_taken && close_request.closing == closing_t'(c)) begin
+        write_momentum[c] <= close_request.momentum_address;
+        closing_destination[c] <= close_request.destination;
+      end
+    end
+    closing_before <= rst_n ? closing_valid : '0;
+  end
+
+  function automatic logic momentum_under_write(address_t address);
+    logic found;
+    found = close_valid && close_request.adagrad && close_request.momentum_address == address;
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (run_writing[c] && write_momentum[c] == address) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // a position that starts a run never joins: an adagrad job issues no join, open or bag
+  // gradient, and a run's entries are its momentum, its row and then its positions
+  runs_never_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request_adagrad |-> request.scatter.kind == ENTRY_MOMENTUM ||
+      request.scatter.kind == ENTRY_PARK || request.scatter.kind == ENTRY_RUN_GRADIENT);
+
+  run_starts_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && push_kind == ENTRY_MOMENTUM |-> !run_open);
+
+  run_row_after_momentum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && (push_kind == ENTRY_PARK || push_kind == ENTRY_RUN_GRADIENT) |->
+      run_open && push_destination == run_destination && (push_kind == ENTRY_PARK) == expect_park);
+
+  // a run claims a destination that no open or closing run holds
+  run_claims_free_destination :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && push_kind == ENTRY_MOMENTUM |->
+      !destination_valid[push_destination] && !held[push_destination] &&
+      !destination_held[push_destination]);
+
+  // held from the close until its written pulse, the close shown counting as held
+  logic [DESTINATION_COUNT-1:0] held_now;
+
+  always_comb begin
+    held_now = held;
+    if (close_valid && close_request.adagrad) held_now[close_request.destination] = 1'b1;
+  end
+
+  held_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) held_now == destination_held);
+
+  // a destination closes only at its run's last position
+  run_closes_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && close_request.adagrad |-> run_ended[close_request.destination]);
+
+  // a closing row and its momentum are never read
+  closing_run_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request.scatter.kind == ENTRY_PARK |-> !under_write(
+      request.address
+  ));
+
+  closing_momentum_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request.scatter.kind == ENTRY_MOMENTUM |-> !momentum_under_write(
+      request.address
+  ));
+
+  // once a run is closed its entry leaves only with the written pulse, after both of its writes
+  for (genvar c = 0; c < CLOSING_COUNT; c++) begin : g_closing
+    closing_left_by_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        closing_before[c] && !closing_valid[c] |-> $past(
+        written_valid && written_closing == closing_t'(c)
+    ));
+  end
+
+  // the gradient entry of a run's last position may leave the queue after the close
+  run_gradient_uses_owned_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request.scatter.kind == ENTRY_RUN_GRADIENT |->
+      (owned[request.scatter.destination] || held_now[request.scatter.destination]) &&
+      request.bag == owned_base[request.scatter.destination]);
+
+  park_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && request.scatter.kind == ENTRY_MOMENTUM |->
+      32'(request.scatter.gradient) + 32'(request_words) <= GRADIENT_WORDS);
+
 `endif
 
 endmodule
@@ -418,5 +581,9 @@ bind mk_update_table mk_update_table_chk #(
     .gradient_bags(gradient_bags),
     .age_touch(u_age.touch),
     .age_touch_index(u_age.touch_index),
-    .age_candidates(u_age.candidates)
+    .age_candidates(u_age.candidates),
+    .request_adagrad(jobs.job[row.request.slot].adagrad),
+    .queue_push(u_queue.push),
+    .queue_push_request(u_queue.push_data),
+    .destination_held(destination_held)
 );

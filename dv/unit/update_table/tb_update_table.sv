@@ -33,6 +33,7 @@ module tb_update_table #(
   logic occurrence_ready;
   row_request_t occurrence;
   address_t occurrence_gradient;
+  address_t occurrence_momentum;
   logic port_idle;
   logic [JOB_SLOTS-1:0] port_done;
   logic busy;
@@ -48,6 +49,7 @@ module tb_update_table #(
       .occurrence_ready(occurrence_ready),
       .occurrence(occurrence),
       .occurrence_gradient(occurrence_gradient),
+      .occurrence_momentum(occurrence_momentum),
       .row(row),
       .close(close),
       .status(status),
@@ -104,6 +106,8 @@ module tb_update_table #(
     int gradient_format;
     longint unsigned base;
     int pitch;
+    bit adagrad;
+    longint unsigned momentum_base;
   } job_info_t;
 
   typedef struct {
@@ -115,6 +119,7 @@ module tb_update_table #(
     int ordinal;
     longint unsigned gradient;
     logic [31:0] weight;
+    bit drop;
   } item_t;
 
   job_info_t job;
@@ -124,6 +129,26 @@ module tb_update_table #(
   bit aborted;
   longint abort_cycle;
   int total_of[longint unsigned];
+
+  // run mode: the run being issued, destinations held until their writes are answered, and the
+  // parking slots freed by the datapath in close order
+  int run_expect;
+  int run_destination;
+  int run_park;
+  int run_last_item;
+  bit run_closed;
+  bit run_started;
+  bit run_last_taken;
+  int deferred_closing;
+  bit destination_held[DESTINATION_COUNT];
+  int closing_destination[CLOSING_COUNT];
+  int park_queue[$];
+  longint park_due[$];
+  bit hold_park;
+  int runs;
+  int parks_freed;
+  int runs_total;
+  int run_waits_total;
 
   function automatic longint unsigned address_of(longint unsigned row_index);
     return (job.base + row_index * longint'(job.pitch)) & 64'h0000_FFFF_FFFF_FFFF;
@@ -227,7 +252,20 @@ module tb_update_table #(
     victim_closes = 0;
     end_closes = 0;
     waits_on_closing = 0;
+    run_expect = 0;
+    run_destination = -1;
+    run_park = -1;
+    run_last_item = -1;
+    run_closed = 1'b1;
+    run_started = 1'b0;
+    run_last_taken = 1'b0;
+    deferred_closing = -1;
+    park_queue.delete();
+    park_due.delete();
+    runs = 0;
+    parks_freed = 0;
     for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      destination_held[d] = 1'b0;
       destination_open[d] = 1'b0;
       destination_in_flight[d] = 0;
       destination_touched[d] = -1;
@@ -275,6 +313,41 @@ module tb_update_table #(
     jobs.job[slot].table_desc.base = address_t'(job.base);
     jobs.job[slot].output_format = output_format_e'(job.gradient_format);
     jobs.active[slot] = 1'b1;
+    job.adagrad = 1'b0;
+    job.momentum_base = 0;
+  endtask
+
+  // an adagrad job: FP32, FP16 or BF16 rows and a momentum array of one FP32 word per row
+  task automatic set_run_job(int slot, int dim);
+    set_job(slot, dim);
+    job.adagrad = 1'b1;
+    job.momentum_base = {next_random(), next_random()} & 48'h3FFF_FFFF_FFFC;
+    jobs.job[slot].scatter = 1'b0;
+    jobs.job[slot].adagrad = 1'b1;
+    jobs.job[slot].table_desc.momentum_base = address_t'(job.momentum_base);
+  endtask
+
+  function automatic longint unsigned momentum_of(longint unsigned row_index);
+    return (job.momentum_base + 4 * row_index) & 64'h0000_FFFF_FFFF_FFFF;
+  endfunction
+
+  // one run of a row, each position with its own gradient vector and weight
+  task automatic add_run(longint unsigned row_index, int positions, int drop_percent);
+    if (!total_of.exists(row_index)) total_of[row_index] = 0;
+    total_of[row_index]++;
+    for (int i = 0; i < positions; i++) begin
+      item_t item;
+      item.row = row_index;
+      item.bag = pick(0, 1000);
+      item.first = i == 0;
+      item.last = i == positions - 1;
+      item.marker = 1'b0;
+      item.ordinal = total_of[row_index];
+      item.gradient = {next_random(), next_random()} & 48'h7FFF_FFFF_FFC0;
+      item.weight = chance(50) ? 32'h3F80_0000 : next_random();
+      item.drop = chance(drop_percent);
+      items.push_back(item);
+    end
   endtask
 
   // one bag of the given rows, appended to the stream
@@ -293,6 +366,7 @@ module tb_update_table #(
       item.ordinal = total_of[rows[i]];
       item.gradient = gradient;
       item.weight = chance(50) ? 32'h3F80_0000 : next_random();
+      item.drop = 1'b0;
       items.push_back(item);
     end
   endtask
@@ -307,7 +381,8 @@ module tb_update_table #(
         marker: 1'b1,
         ordinal: 0,
         gradient: 0,
-        weight: 32'h3F80_0000
+        weight: 32'h3F80_0000,
+        drop: 1'b0
     };
     items.push_back(item);
   endtask
@@ -323,6 +398,7 @@ module tb_update_table #(
     request.bytes = row_bytes_t'(job.dim * element_bytes(job.table_format));
     request.format = row_format_e'(job.table_format);
     request.weight = item.weight;
+    request.zero = item.drop;
     return request;
   endfunction
 
@@ -361,11 +437,120 @@ module tb_update_table #(
     return 1'b0;
   endfunction
 
+  // a request of an adagrad job: momentum, row and a gradient entry per position for each run
+  task automatic check_run_request(row_request_t request);
+    int words = spec_words(job.dim);
+    int index;
+    int d = int'(request.scatter.destination);
+    int p = int'(request.scatter.gradient);
+    item_t item;
+    if (request.slot != slot_t'(job.slot)) $fatal(1, "request for slot %0d", request.slot);
+    if (request.cacheable || request.marker || request.leader_valid) begin
+      $fatal(1, "run request with cacheable, marker or leader set");
+    end
+    if (aborted && cycle > abort_cycle + 1) begin
+      requests_after_abort++;
+      if (requests_after_abort > AFTER_ABORT) $fatal(1, "requests go on after the abort");
+    end
+    index = next_live_item();
+    if (index >= items.size()) $fatal(1, "request with no position left");
+    item = items[index];
+    if (d >= spec_destinations(job.dim)) $fatal(1, "destination %0d past the limit", d);
+    if (int'(request.bag) != d * words) $fatal(1, "destination %0d at word %0d", d, request.bag);
+
+    case (run_expect)
+      0: begin
+        if (!item.first) $fatal(1, "run start expected at a position that continues a run");
+        if (request.scatter.kind != ENTRY_MOMENTUM) begin
+          $fatal(1, "run of row %0d starts with an entry of kind %0d", item.row,
+                 request.scatter.kind);
+        end
+        if (!run_closed && !aborted)
+          $fatal(1, "run of row %0d starts before the last closed", item.row);
+        if (request.address != address_t'(momentum_of(
+                item.row
+            )) || int'(request.bytes) != 4 || request.format != FORMAT_FP32 || request.zero) begin
+          $fatal(1, "momentum read of row %0d: address %h, %0d bytes", item.row, request.address,
+                 request.bytes);
+        end
+        if (destination_open[d] || destination_held[d]) begin
+          $fatal(1, "destination %0d claimed while it is taken", d);
+        end
+        if (p + words > int'(GRADIENT_WORDS)) $fatal(1, "parking slot %0d of %0d words", p, words);
+        if (slots_overlap(p, words)) $fatal(1, "parking slot %0d overlaps a live one", p);
+        if (row_closing(item.row))
+          $fatal(1, "momentum of row %0d read while it is closing", item.row);
+        if ((memory.exists(item.row) ? memory[item.row] : 0) != item.ordinal - 1) begin
+          $fatal(1, "run %0d of row %0d reads before the previous run is written", item.ordinal,
+                 item.row);
+        end
+        destination_open[d] = 1'b1;
+        destination_row[d] = item.row;
+        run_destination = d;
+        run_park = p;
+        run_closed = 1'b0;
+        run_started = 1'b1;
+        run_last_taken = 1'b0;
+        live_slots.push_back(p);
+        run_last_item = index;
+        while (!items[run_last_item].last) run_last_item++;
+        opens++;
+        runs++;
+        run_expect = 1;
+      end
+      1: begin
+        if (request.scatter.kind != ENTRY_PARK || d != run_destination || p != run_park) begin
+          $fatal(1, "row read of a run: kind %0d, destination %0d, slot %0d", request.scatter.kind,
+                 d, p);
+        end
+        if (request.address != address_t'(address_of(
+                item.row
+            )) || int'(request.bytes) != job.dim * element_bytes(
+                job.table_format
+            ) || int'(request.format) != job.table_format || request.zero) begin
+          $fatal(1, "row read of row %0d differs", item.row);
+        end
+        if (row_closing(item.row)) $fatal(1, "row %0d read while it is closing", item.row);
+        run_expect = 2;
+      end
+      default: begin
+        if (request.scatter.kind != ENTRY_RUN_GRADIENT || d != run_destination || p != run_park) begin
+          $fatal(1, "gradient entry of a run: kind %0d, destination %0d, slot %0d",
+                 request.scatter.kind, d, p);
+        end
+        if (request.address != address_t'(item.gradient) ||
+            int'(request.bytes) != job.dim * element_bytes(
+                job.gradient_format
+            ) || int'(request.format) != job.gradient_format || request.weight != item.weight ||
+                request.zero != item.drop || request.last_row != item.last ||
+                request.first_row != item.first) begin
+          $fatal(1, "gradient entry of row %0d position %0d differs", item.row, index);
+        end
+        if (item.drop) joins++;
+        expected_item = index + 1;
+        // the datapath writes the row and frees the slot only after the run's last step
+        if (item.last) begin
+          run_last_taken = 1'b1;
+          if (deferred_closing >= 0) begin
+            writes[deferred_closing].due = cycle + pick(write_low, write_high);
+            park_due[park_due.size()-1] = cycle + pick(1, 40);
+            deferred_closing = -1;
+          end
+        end
+        run_expect = item.last ? 0 : 2;
+      end
+    endcase
+  endtask
+
   // a request accepted by the reorder buffer
   task automatic check_request(row_request_t request);
     int words = spec_words(job.dim);
     int index;
     item_t item;
+    if (job.adagrad) begin
+      check_run_request(request);
+      return;
+    end
     if (request.slot != slot_t'(job.slot)) $fatal(1, "request for slot %0d", request.slot);
     if (request.cacheable || request.marker || request.leader_valid) begin
       $fatal(1, "scatter request with cacheable, marker or leader set");
@@ -454,11 +639,71 @@ module tb_update_table #(
     end
   endtask
 
+  // a run's close as it first shows, made by the run's last position
+  task automatic note_run_close(close_request_t request);
+    int d = int'(request.destination);
+    int c = int'(request.closing);
+    int words = spec_words(job.dim);
+    if (!request.adagrad) $fatal(1, "close of a run without the adagrad flag");
+    if (run_closed || !run_started) $fatal(1, "close with no run open");
+    if (presented <= run_last_item)
+      $fatal(1, "destination %0d closed before its run's last position", d);
+    if (d != run_destination || int'(request.park) != run_park) begin
+      $fatal(1, "close of destination %0d slot %0d, run holds %0d slot %0d", d, request.park,
+             run_destination, run_park);
+    end
+    if (request.address != address_t'(address_of(
+            destination_row[d]
+        )) || request.momentum_address != address_t'(momentum_of(
+            destination_row[d]
+        ))) begin
+      $fatal(1, "close of destination %0d names another row or momentum", d);
+    end
+    if (int'(request.base) != d * words || int'(request.words) != words) begin
+      $fatal(1, "close of destination %0d at word %0d of %0d", d, request.base, request.words);
+    end
+    if (closing_busy[c]) $fatal(1, "closing entry %0d reused before its written pulse", c);
+    closing_busy[c] = 1'b1;
+    closing_row[c] = destination_row[d];
+    closing_destination[c] = d;
+    destination_open[d] = 1'b0;
+    destination_held[d] = 1'b1;
+    run_closed = 1'b1;
+    end_closes++;
+  endtask
+
+  task automatic check_run_close(close_request_t request);
+    int c = int'(request.closing);
+    if (closing_taken[c]) $fatal(1, "closing entry %0d taken twice", c);
+    closing_taken[c] = 1'b1;
+    writes[c] = '{
+        row: closing_row[c],
+        value: total_of.exists(closing_row[c]) ? memory_next(closing_row[c]) : 0,
+        due: cycle + pick(write_low, write_high)
+    };
+    write_pending[c] = 1'b1;
+    park_queue.push_back(int'(request.park));
+    park_due.push_back(cycle + pick(1, 40));
+    if (!run_last_taken) begin
+      writes[c].due = longint'(WATCHDOG_CYCLES) * 2;
+      park_due[park_due.size()-1] = longint'(WATCHDOG_CYCLES) * 2;
+      deferred_closing = c;
+    end
+  endtask
+
+  function automatic int memory_next(longint unsigned row_index);
+    return (memory.exists(row_index) ? memory[row_index] : 0) + 1;
+  endfunction
+
   // a close taken by the datapath
   task automatic check_close(close_request_t request);
     int d = int'(request.destination);
     int c = int'(request.closing);
     int words = spec_words(job.dim);
+    if (job.adagrad) begin
+      check_run_close(request);
+      return;
+    end
     if (!destination_releasing[d]) $fatal(1, "close of destination %0d that was not closed", d);
     if (destination_in_flight[d] != 0)
       $fatal(1, "close of destination %0d with steps in flight", d);
@@ -486,6 +731,10 @@ module tb_update_table #(
     int d = int'(request.destination);
     int c = int'(request.closing);
     bit live_left = 1'b0;
+    if (job.adagrad) begin
+      note_run_close(request);
+      return;
+    end
     for (int i = next_live_item(); i < items.size(); i++) if (!items[i].marker) live_left = 1'b1;
     if (!destination_open[d]) $fatal(1, "close of destination %0d that is not open", d);
     if (closing_busy[c]) $fatal(1, "closing entry %0d reused before its written pulse", c);
@@ -594,6 +843,7 @@ module tb_update_table #(
         write_pending[c] = 1'b0;
         closing_busy[c] = 1'b0;
         closing_taken[c] = 1'b0;
+        if (job.adagrad) destination_held[closing_destination[c]] = 1'b0;
       end
 
       if (port_done != '0) begin
@@ -608,6 +858,7 @@ module tb_update_table #(
           if (!aborted && (destination_open[d] || destination_releasing[d])) begin
             $fatal(1, "port_done with destination %0d open", d);
           end
+          if (destination_held[d]) $fatal(1, "port_done with destination %0d held", d);
           destination_open[d] = 1'b0;
         end
         foreach (total_of[row_index]) begin
@@ -641,9 +892,21 @@ module tb_update_table #(
       if (presenting) begin
         occurrence <= item_request(items[presented]);
         occurrence_gradient <= address_t'(items[presented].gradient);
+        occurrence_momentum <= address_t'(momentum_of(items[presented].row));
       end
 
       row.ready <= chance(row_percent);
+
+      // parking slots freed in close order, some time after each close
+      status.park_free <= 1'b0;
+      if (park_queue.size() != 0 && park_due[0] < cycle && !hold_park && chance(step_percent)) begin
+        status.park_free <= 1'b1;
+        void'(park_queue.pop_front());
+        void'(park_due.pop_front());
+        if (live_slots.size() == 0) $fatal(1, "parking slot freed with none live");
+        void'(live_slots.pop_front());
+        parks_freed++;
+      end
       close.ready <= chance(close_percent);
 
       status.occurrence_valid <= 1'b0;
@@ -677,6 +940,7 @@ module tb_update_table #(
       begin
         automatic bit idle = steps.size() == 0;
         for (int c = 0; c < CLOSING_COUNT; c++) if (write_pending[c]) idle = 1'b0;
+        if (park_queue.size() != 0) idle = 1'b0;
         port_idle <= idle && chance(idle_percent);
       end
     end else begin
@@ -685,8 +949,10 @@ module tb_update_table #(
       if (launch_in_reset && presenting) begin
         occurrence <= item_request(items[presented]);
         occurrence_gradient <= address_t'(items[presented].gradient);
+        occurrence_momentum <= address_t'(momentum_of(items[presented].row));
       end
       for (int s = 0; s < JOB_SLOTS; s++) jobs.aborted[s] <= slot_aborted[s];
+      status.park_free <= 1'b0;
       row.ready <= 1'b0;
       close.ready <= 1'b0;
       status.occurrence_valid <= 1'b0;
@@ -905,6 +1171,103 @@ module tb_update_table #(
     finish_phase("after reset");
   endtask
 
+  // run mode
+  task automatic start_run_phase(int slot, int dim);
+    clear_models();
+    set_run_job(slot, dim);
+    hold_park = 1'b0;
+    hold_written = 1'b0;
+    check_lru = 1'b0;
+  endtask
+
+  task automatic finish_run_phase(string name, int expected_runs);
+    finish_phase(name);
+    if (!aborted && (runs != expected_runs || end_closes != expected_runs || victim_closes != 0)) begin
+      $fatal(1, "%s: %0d runs issued and %0d closed of %0d", name, runs, end_closes, expected_runs);
+    end
+    runs_total += runs;
+    run_waits_total += waits_on_closing;
+  endtask
+
+  // one row in consecutive runs, each waiting for the writes of the one before
+  task automatic phase_run_repeats();
+    start_run_phase(0, 64);
+    set_knobs(100, 100, 100, 100, 100, 20, 60);
+    for (int i = 0; i < 6; i++) add_run(5, 1 + i % 3, 0);
+    add_end();
+    finish_run_phase("one row in six runs", 6);
+    if (waits_on_closing < 5) $fatal(1, "one row in six runs: %0d waits", waits_on_closing);
+  endtask
+
+  // positions r, s, r with s on the other port reach this port as r, r: two runs that never join
+  task automatic phase_run_pattern(int row_chance, int write_high);
+    start_run_phase(1, 200);
+    set_knobs(100, row_chance, 100, 100, 100, 1, write_high);
+    add_run(10, 1, 0);
+    add_run(10, 1, 0);
+    add_run(12, 1, 0);
+    add_run(10, 3, 0);
+    add_run(10, 2, 0);
+    add_run(14, 1, 0);
+    add_run(10, 4, 0);
+    add_end();
+    finish_run_phase("runs r, r, s, r-run, r-run, t, r-run", 7);
+  endtask
+
+  // writes or parking slots held back until every destination, closing entry or parking slot is
+  // taken, so the next run waits and nothing is closed early
+  task automatic phase_run_full(bit park, int dim);
+    int limit;
+    int park_limit;
+    int expected_runs;
+    int expected_closes;
+    start_run_phase(2, dim);
+    limit = spec_destinations(dim);
+    park_limit = int'(GRADIENT_WORDS) / spec_words(dim);
+    set_knobs(100, 100, 100, 100, 100, 1, 10);
+    for (int r = 0; r < limit + 6; r++) add_run(200 + r, pick(1, 3), 10);
+    add_end();
+    if (park) hold_park = 1'b1;
+    else hold_written = 1'b1;
+    repeat (400) @(posedge clk);
+    // held parking slots stop run starts at their count, held writes at the destinations or at
+    // the closing entries, where the run after the last free entry stays open at its last position
+    if (park) begin
+      expected_runs   = park_limit;
+      expected_closes = park_limit;
+    end else begin
+      expected_runs   = limit < int'(CLOSING_COUNT) + 1 ? limit : int'(CLOSING_COUNT) + 1;
+      expected_closes = limit < int'(CLOSING_COUNT) ? limit : int'(CLOSING_COUNT);
+    end
+    if (runs != expected_runs || end_closes != expected_closes) begin
+      $fatal(1, "%0d runs started and %0d closed, expected %0d and %0d", runs, end_closes,
+             expected_runs, expected_closes);
+    end
+    hold_park = 1'b0;
+    hold_written = 1'b0;
+    finish_run_phase(
+        $sformatf(
+        "runs held by full %s at dimension %0d", park ? "parking slots" : "closing rows", dim),
+        limit + 6);
+  endtask
+
+  task automatic phase_run_random(string name, int row_range, int longest, int drop_percent,
+                                  bit abort, int dim);
+    int count = 0;
+    longint unsigned previous = -1;
+    start_run_phase(pick(0, JOB_SLOTS - 1), dim);
+    set_knobs(pick(20, 100), pick(10, 100), pick(10, 100), pick(10, 100), pick(5, 100), 1, pick(
+              1, 400));
+    for (int r = pick(1, 60); r > 0; r--) begin
+      longint unsigned row_index = pick(0, row_range - 1);
+      add_run(row_index, pick(1, longest), drop_percent);
+      count++;
+    end
+    add_end();
+    if (abort) abort_cycle = cycle + pick(0, 400);
+    finish_run_phase(name, count);
+  endtask
+
   task automatic reset_pulse();
     @(negedge clk);
     rst_n = 1'b0;
@@ -952,6 +1315,26 @@ module tb_update_table #(
     end
     phase_reset();
     phase_empty_job();
+
+    runs_total = 0;
+    run_waits_total = 0;
+    phase_run_repeats();
+    phase_run_pattern(100, 20);
+    phase_run_pattern(30, 200);
+    phase_run_full(1'b0, 64);
+    phase_run_full(1'b1, 1024);
+    phase_run_full(1'b0, 8);
+    for (int i = 0; i < 6; i++)
+    phase_run_random($sformatf("runs of few rows %0d", i), pick(1, 4), 4, 20, 1'b0, pick(8, 300));
+    for (int i = 0; i < 4; i++)
+    phase_run_random($sformatf("runs of many rows %0d", i), 100000, 6, 10, 1'b0, pick(8, MAX_DIM));
+    for (int i = 0; i < 8; i++)
+    phase_run_random($sformatf("runs aborted %0d", i), pick(1, 20), 5, 20, 1'b1, pick(8, MAX_DIM));
+    phase_empty_job();
+    if (runs_total == 0 || run_waits_total == 0) begin
+      $fatal(1, "run cases not reached: %0d runs, %0d waits", runs_total, run_waits_total);
+    end
+    $display("runs %0d, waits on a closing row in run mode %0d", runs_total, run_waits_total);
 
     if (lru_checked == 0 || waits_total == 0 || drops_total == 0) begin
       $fatal(1, "cases not reached: %0d closes checked for age, %0d waits, %0d drops", lru_checked,
