@@ -325,13 +325,13 @@ module mk_rob #(
 
   // the payload loads every cycle and is read only with buffer_write
   always_ff @(posedge clk) begin
-    buffer_write_slot <= read_write ? write_slot : hit_slot;
-    buffer_write_data <= read_write ? write_data : hit_data;
+    buffer_write_slot  <= read_write ? write_slot : hit_slot;
+    buffer_write_data  <= read_write ? write_data : hit_data;
     buffer_write_entry <= read_write ? write_entry : hit_entry;
     buffer_write_error <= read_write && write_error;
-    buffer_tail_first <= read_write ? write_tail_first : hit_tail_first;
+    buffer_tail_first  <= read_write ? write_tail_first : hit_tail_first;
     buffer_tail_second <= read_write ? write_tail_second : hit_tail_second;
-    buffer_tail_shift <= read_write ? write_tail_shift : hit_tail_shift;
+    buffer_tail_shift  <= read_write ? write_tail_shift : hit_tail_shift;
   end
 
   // tail capture
@@ -642,7 +642,8 @@ module mk_rob #(
       counters.cache_hit <= 1'b0;
       counters.coalesced <= 1'b0;
     end else begin
-      counters.stall <= row.valid && !row.ready;
+      counters.stall <= row.valid && !row.ready &&
+          !(request.scatter.kind == ENTRY_RUN_GRADIENT && request.zero);
       counters.read_beat <= read_write;
       counters.cache_hit <= row_hit;
       counters.coalesced <= accept && follower;

@@ -357,18 +357,24 @@ module tb_rob #(
       end
     end
 
-    // scatter entries are plain reads or joins, marked by address bit 46 so that their log
-    // entries can be told apart
+    // scatter-add and adagrad entries are plain reads or entries without beats (joins and dropped
+    // positions), marked by address bit 46 so that their log entries can be told apart
     scatter = random_below(100) < scatter_percent;
     if ((kind == PHASE_MIX || kind == PHASE_HOT) && scatter && !request.marker &&
         !(request.format inside {FORMAT_INT8, FORMAT_INT4})) begin
-      request.scatter.kind = entry_kind_e'(1 + random_below(3));
+      request.scatter.kind = entry_kind_e'(1 + random_below(6));
       request.scatter.destination = destination_t'(random_below(DESTINATIONS));
       request.scatter.gradient = gradient_word_t'(random_below(GRADIENT_WORDS));
       request.cacheable = 1'b0;
       request.leader_valid = 1'b0;
       request.address[46] = 1'b1;
       if (request.scatter.kind == ENTRY_JOIN) request.zero = 1'b1;
+      if (request.scatter.kind == ENTRY_RUN_GRADIENT && random_below(100) < 30) request.zero = 1'b1;
+      if (request.scatter.kind == ENTRY_MOMENTUM) begin
+        request.bytes = row_bytes_t'(4);
+        request.format = FORMAT_FP32;
+        request.address[1:0] = 2'b00;
+      end
     end
     return request;
   endfunction
@@ -382,7 +388,11 @@ module tb_rob #(
     if (!rst_n && !reset_ending) begin
       row.valid <= 1'b0;
     end else begin
-      if (row.valid && !row.ready) stall_cycles++;
+      // a dropped position of an adagrad run is no read, so its wait is not a stall
+      if (row.valid && !row.ready &&
+          !(row.request.scatter.kind == ENTRY_RUN_GRADIENT && row.request.zero)) begin
+        stall_cycles++;
+      end
       if (row.valid && row.ready) begin
         int unsigned beats;
         int unsigned entry;
