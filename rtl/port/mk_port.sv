@@ -46,6 +46,7 @@ module mk_port
   logic occurrence_ready;
   row_request_t occurrence;
   address_t occurrence_gradient;
+  address_t occurrence_momentum;
 
   // rows, reads, steps
   mk_row_addr #(
@@ -61,6 +62,7 @@ module mk_port
       .occurrence_ready(occurrence_ready),
       .occurrence(occurrence),
       .occurrence_gradient(occurrence_gradient),
+      .occurrence_momentum(occurrence_momentum),
       .table_row(table_rows),
       .cache_control(cache_control),
       .events(row_addr_events),
@@ -124,6 +126,7 @@ module mk_port
       .occurrence_ready(occurrence_ready),
       .occurrence(occurrence),
       .occurrence_gradient(occurrence_gradient),
+      .occurrence_momentum(occurrence_momentum),
       .row(table_rows),
       .close(close),
       .status(update_status),

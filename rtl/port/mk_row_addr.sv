@@ -16,6 +16,7 @@ module mk_row_addr
     input logic occurrence_ready,
     output row_request_t occurrence,
     output address_t occurrence_gradient,
+    output address_t occurrence_momentum,
     mk_row_if.tracker table_row,
     mk_cache_control_if.port cache_control,
     mk_job_event_if.source events,
@@ -63,6 +64,7 @@ module mk_row_addr
   logic [BAG_ENTRIES-1:0] bag_done;
   logic [BAG_ENTRIES-1:0] bag_purged;
   logic [BAG_ENTRIES-1:0] bag_opened;
+  logic [BAG_ENTRIES-1:0] bag_run;
 
   // issue slots
   logic [ISSUE_SLOTS-1:0] issue_valid;
@@ -106,6 +108,22 @@ module mk_row_addr
   assign finish[1] = second_accept && bags.record[1].last;
   assign record_entry[0] = writing_bag ? bag_write - 1'b1 : bag_write;
   assign record_entry[1] = bags.record[0].last ? record_entry[0] + 1'b1 : record_entry[0];
+
+  // An adagrad job sends its runs without headers, as entries that end at a run's last position.
+  // It runs alone, so its records belong to the one active adagrad slot.
+  logic  adagrad_active;
+  slot_t adagrad_slot;
+
+  always_comb begin
+    adagrad_active = 1'b0;
+    adagrad_slot   = '0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (jobs.active[s] && jobs.job[s].adagrad) begin
+        adagrad_active = 1'b1;
+        adagrad_slot   = slot_t'(s);
+      end
+    end
+  end
 
   // index buffer, even positions in bank 0 and odd in bank 1, so a pair always splits
   logic grant_valid;
@@ -164,17 +182,26 @@ module mk_row_addr
   logic head_scatter;
   logic scatter_open;
   logic head_aborted;
+  logic entry_present;
   logic head_entry_present;
+  logic run_entry;
+  logic run_aborted;
+  logic run_open;
+  logic run_purge;
+  logic header_purge;
   logic issue_free;
   issue_index_t free_index;
   logic purge;
   logic open_fire;
   bag_index_t open_index;
 
-  assign head_scatter = jobs.job[head.slot].scatter;
+  assign head_scatter = writes_rows(jobs.job[head.slot]);
   assign head_aborted = jobs.aborted[head.slot];
-  assign head_entry_present = bag_open != bag_write;
   assign open_index = bag_open[BAG_INDEX_WIDTH-1:0];
+  assign entry_present = bag_open != bag_write;
+  assign head_entry_present = entry_present && !bag_run[open_index];
+  assign run_entry = entry_present && bag_run[open_index];
+  assign run_aborted = jobs.aborted[bag_slot[open_index]];
   assign issue_free = !(&issue_valid);
 
   always_comb begin
@@ -185,17 +212,22 @@ module mk_row_addr
   end
 
   // once raised the claim stays up, even if the job is aborted meanwhile
-  assign purge = head_valid && !open_held && head_aborted && head_entry_present &&
+  assign header_purge = head_valid && !open_held && head_aborted && head_entry_present &&
       !(head_scatter && head.stream_end);
+  assign purge = header_purge || run_purge;
   assign open.valid = head_valid && !head_scatter &&
       (open_held || (!head_aborted && head_entry_present && issue_free));
   assign open_fire = open.valid && open.ready;
-  assign head_pop = purge || open_fire || scatter_open;
+  assign head_pop = header_purge || open_fire || scatter_open;
 
   // a scatter-add bag claims nothing and has the issue slots to itself, so rows keep index order,
   // and the end of stream goes to the update table even after an abort
   assign scatter_open = head_valid && head_scatter && head_entry_present && issue_valid == '0 &&
       (!head_aborted || head.stream_end);
+
+  // runs take the issue slots one at a time too, and an aborted run is purged without a marker
+  assign run_open = run_entry && issue_valid == '0 && !run_aborted;
+  assign run_purge = run_entry && run_aborted;
 
   always_comb begin
     open.bag.slot = head.slot;
@@ -215,7 +247,7 @@ module mk_row_addr
   record_pointer_t stop_value;
   logic slot_open;
 
-  assign slot_open = open_fire || scatter_open;
+  assign slot_open = open_fire || scatter_open || run_open;
 
   always_comb begin
     stop_update = 1'b0;
@@ -317,10 +349,10 @@ module mk_row_addr
         issue_pointer[i] <= bag_start[open_index];
         issue_ended[i] <= bag_ended[open_index] || stop_update;
         issue_stop[i] <= stop_update ? stop_value : bag_stop[open_index];
-        issue_slot[i] <= head.slot;
+        issue_slot[i] <= run_open ? bag_slot[open_index] : head.slot;
         issue_bag[i] <= open.base;
-        issue_scatter[i] <= head_scatter;
-        issue_stream_end[i] <= head.stream_end;
+        issue_scatter[i] <= head_scatter || run_open;
+        issue_stream_end[i] <= head.stream_end && !run_open;
         issue_gradient[i] <= head.output_address;
       end
     end
@@ -371,10 +403,11 @@ module mk_row_addr
         if (grant_valid && grant_leave && leave_entry == bag_index_t'(e)) begin
           bag_done[e] <= 1'b1;
         end
-        // a scatter-add job counts no bags, so its purged bags are not reported as discarded
+        // scatter-add and adagrad jobs count no bags, so their purged bags are not reported as
+        // discarded
         if (purge && open_index == bag_index_t'(e)) begin
           bag_done[e]   <= 1'b1;
-          bag_purged[e] <= !head_scatter;
+          bag_purged[e] <= header_purge && !head_scatter;
         end
       end
     end
@@ -385,6 +418,8 @@ module mk_row_addr
       for (int lane = 0; lane < 2; lane++) begin
         if (create[lane] && record_entry[lane][BAG_INDEX_WIDTH-1:0] == bag_index_t'(e)) begin
           bag_start[e] <= position[lane];
+          bag_run[e]   <= adagrad_active && !bags.record[lane].terminate;
+          bag_slot[e]  <= adagrad_slot;
         end
         if (finish[lane] && record_entry[lane][BAG_INDEX_WIDTH-1:0] == bag_index_t'(e)) begin
           bag_stop[e] <= position[lane] + 1'b1;
@@ -393,7 +428,7 @@ module mk_row_addr
       if (slot_open && open_index == bag_index_t'(e)) begin
         bag_issue[e] <= free_index;
       end
-      if (purge && open_index == bag_index_t'(e)) begin
+      if (header_purge && open_index == bag_index_t'(e)) begin
         bag_slot[e] <= head.slot;
       end
     end
@@ -475,6 +510,7 @@ module mk_row_addr
   logic request_ready;
   row_request_t request;
   address_t request_gradient;
+  address_t request_momentum;
   logic request_stream_end;
 
   mk_row_addr_pipeline u_pipeline (
@@ -495,19 +531,22 @@ module mk_row_addr
       .request_ready(request_ready),
       .request(request),
       .request_gradient(request_gradient),
+      .request_momentum(request_momentum),
       .request_stream_end(request_stream_end),
       .busy(pipeline_busy)
   );
 
-  // scatter-add rows go to the update table, and the marker ending an aborted bag is dropped
+  // scatter-add and adagrad rows go to the update table, and the marker ending an aborted bag is
+  // dropped
   logic request_scatter;
   logic scatter_drop;
   logic window_request_ready;
 
-  assign request_scatter = jobs.job[request.slot].scatter;
+  assign request_scatter = writes_rows(jobs.job[request.slot]);
   assign scatter_drop = request_scatter && request.marker && !request_stream_end;
   assign occurrence_valid = request_valid && request_scatter && !scatter_drop;
   assign occurrence_gradient = request_gradient;
+  assign occurrence_momentum = request_momentum;
   assign request_ready = request_scatter ? scatter_drop || occurrence_ready : window_request_ready;
 
   always_comb begin

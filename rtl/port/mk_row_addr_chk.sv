@@ -53,7 +53,11 @@ module mk_row_addr_chk
     input logic table_row_valid,
     input logic occurrence_valid,
     input logic occurrence_zero,
-    input logic occurrence_aborted
+    input logic occurrence_aborted,
+    input logic occurrence_adagrad,
+    input logic run_open,
+    input logic run_purge,
+    input logic head_pop
 );
 
   // streamer handshakes
@@ -222,9 +226,17 @@ module mk_row_addr_chk
   scatter_slot_alone :
   assert property (@(posedge clk) disable iff (!rst_n) scatter_issuing |-> $onehot(issue_valid));
 
+  // only a dropped position of an adagrad run goes to the table without a read
   occurrence_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      occurrence_valid && !occurrence_aborted |-> !occurrence_zero);
+      occurrence_valid && !occurrence_aborted && !occurrence_adagrad |-> !occurrence_zero);
+
+  // adagrad runs open without a header, one at a time
+  run_without_header :
+  assert property (@(posedge clk) disable iff (!rst_n) run_open || run_purge |-> !head_pop);
+
+  run_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) run_open |-> issue_valid == '0);
 
 endmodule
 
@@ -236,7 +248,7 @@ bind mk_row_addr mk_row_addr_chk #(
     .header_valid(bags.header_valid),
     .header_ready(bags.header_ready),
     .header(bags.header),
-    .header_scatter(jobs.job[bags.header.slot].scatter),
+    .header_scatter(writes_rows(jobs.job[bags.header.slot])),
     .record_valid(bags.record_valid),
     .record_ready(bags.record_ready),
     .record0(bags.record[0]),
@@ -278,5 +290,9 @@ bind mk_row_addr mk_row_addr_chk #(
     .table_row_valid(table_row.valid),
     .occurrence_valid(occurrence_valid),
     .occurrence_zero(occurrence.zero),
-    .occurrence_aborted(jobs.aborted[occurrence.slot])
+    .occurrence_aborted(jobs.aborted[occurrence.slot]),
+    .occurrence_adagrad(jobs.job[occurrence.slot].adagrad),
+    .run_open(run_open),
+    .run_purge(run_purge),
+    .head_pop(head_pop)
 );

@@ -18,6 +18,7 @@ module mk_row_addr_pipeline
     input logic request_ready,
     output row_request_t request,
     output address_t request_gradient,
+    output address_t request_momentum,
     output logic request_stream_end,
     output logic busy
 );
@@ -71,9 +72,12 @@ module mk_row_addr_pipeline
   logic [PITCH_WIDTH-1:0] pitch;
 
   // a marker row has no record, so the bank output is ignored
+  logic fetch_adagrad;
+
   assign record = fetch_marker ? '0 : bank_data[fetch_bank];
   assign row_index = record.row;
   assign pitch = jobs.job[fetch_slot].table_desc.pitch;
+  assign fetch_adagrad = jobs.job[fetch_slot].adagrad;
 
   always_comb begin
     fetched.slot = fetch_slot;
@@ -81,9 +85,9 @@ module mk_row_addr_pipeline
     fetched.first_row = fetch_first;
     fetched.last_row = fetch_marker || record.last;
     fetched.marker = fetch_marker || record.terminate;
-    fetched.zero = record.out_of_range && !record.terminate;
+    fetched.zero = (record.out_of_range || record.drop) && !record.terminate;
     fetched.weight = record.weight;
-    fetched.gradient = fetch_gradient;
+    fetched.gradient = fetch_adagrad ? record.gradient : fetch_gradient;
     fetched.stream_end = fetch_stream_end;
   end
 
@@ -97,6 +101,8 @@ module mk_row_addr_pipeline
   logic [HALF_WIDTH-1:0] product_high;
   logic [ROW_COUNT_WIDTH-1:0] product;
   address_t stage_address;
+  address_t momentum_offset[SUM_STAGE+1];
+  address_t stage_momentum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
@@ -114,6 +120,11 @@ module mk_row_addr_pipeline
       product_low[HALF_WIDTH-1:0]
     };
     stage_address <= jobs.job[stage[SUM_STAGE].slot].table_desc.base + address_t'(product);
+    // the momentum word of the row, base + 4 x row, beside the row address
+    momentum_offset[0] <= {row_index[ADDR_WIDTH-3:0], 2'b00};
+    for (int i = 1; i <= SUM_STAGE; i++) momentum_offset[i] <= momentum_offset[i-1];
+    stage_momentum <= jobs.job[stage[SUM_STAGE].slot].table_desc.momentum_base +
+        momentum_offset[SUM_STAGE];
   end
 
   // request queue, sized so that every issued row has a place until the window takes it
@@ -127,6 +138,7 @@ module mk_row_addr_pipeline
   row_request_t request_in;
   row_request_t request_queue[REQUEST_ENTRIES];
   address_t gradient_queue[REQUEST_ENTRIES];
+  address_t momentum_queue[REQUEST_ENTRIES];
   logic [REQUEST_ENTRIES-1:0] stream_end_queue;
   logic [REQUEST_INDEX_WIDTH-1:0] queue_write;
   logic [REQUEST_INDEX_WIDTH-1:0] queue_read;
@@ -165,6 +177,7 @@ module mk_row_addr_pipeline
   assign request_valid = queue_count != '0;
   assign request = request_queue[queue_read];
   assign request_gradient = gradient_queue[queue_read];
+  assign request_momentum = momentum_queue[queue_read];
   assign request_stream_end = stream_end_queue[queue_read];
   assign credit = credits_used != CREDIT_WIDTH'(REQUEST_ENTRIES);
 
@@ -186,6 +199,7 @@ module mk_row_addr_pipeline
     if (last_valid) begin
       request_queue[queue_write] <= request_in;
       gradient_queue[queue_write] <= last_control.gradient;
+      momentum_queue[queue_write] <= stage_momentum;
       stream_end_queue[queue_write] <= last_control.stream_end;
     end
   end

@@ -35,6 +35,7 @@ module tb_row_addr;
   logic occurrence_allow;
   row_request_t occurrence;
   address_t occurrence_gradient;
+  address_t occurrence_momentum;
 
   mk_row_addr #(
       .PORT_INDEX(0)
@@ -49,6 +50,7 @@ module tb_row_addr;
       .occurrence_ready(occurrence_allow),
       .occurrence(occurrence),
       .occurrence_gradient(occurrence_gradient),
+      .occurrence_momentum(occurrence_momentum),
       .table_row(table_row),
       .cache_control(cache_control),
       .events(events),
@@ -125,6 +127,8 @@ module tb_row_addr;
 
   table_desc_t slot_table[JOB_SLOTS];
   bit slot_scatter[JOB_SLOTS];
+  bit slot_adagrad[JOB_SLOTS];
+  address_t slot_momentum[JOB_SLOTS];
   bit slot_aborted[JOB_SLOTS];
   bit slot_live[JOB_SLOTS];
   longint abort_cycle[JOB_SLOTS];
@@ -222,6 +226,8 @@ module tb_row_addr;
     bit last;
     bit marker;
     longint unsigned gradient;
+    bit drop;
+    longint unsigned momentum;
   } occurrence_item_t;
 
   occurrence_item_t expected_occurrences[$];
@@ -596,7 +602,9 @@ module tb_row_addr;
         note_accept(row.request, row.follower);
       end
       if (row.release_valid) release_seen = 1'b1;
-      if (occurrence_valid && occurrence_allow) check_occurrence(occurrence, occurrence_gradient);
+      if (occurrence_valid && occurrence_allow) begin
+        check_occurrence(occurrence, occurrence_gradient, occurrence_momentum);
+      end
 
       for (int s = 0; s < JOB_SLOTS; s++) observed_discards[s] += int'(events.bags_discarded[s]);
     end
@@ -779,6 +787,7 @@ module tb_row_addr;
       slot_aborted[s] = 1'b0;
       slot_live[s] = 1'b0;
       slot_scatter[s] = 1'b0;
+      slot_adagrad[s] = 1'b0;
       abort_cycle[s] = -1;
       rows_after_abort[s] = 0;
     end
@@ -798,7 +807,9 @@ module tb_row_addr;
     for (int s = 0; s < JOB_SLOTS; s++) begin
       jobs.job[s] = '0;
       jobs.job[s].table_desc = slot_table[s];
-      jobs.job[s].scatter = slot_scatter[s];
+      jobs.job[s].scatter = slot_scatter[s] && !slot_adagrad[s];
+      jobs.job[s].adagrad = slot_adagrad[s];
+      jobs.job[s].table_desc.momentum_base = slot_momentum[s];
       jobs.active[s] = slot_live[s];
     end
   endtask
@@ -855,7 +866,7 @@ module tb_row_addr;
 
   // one occurrence taken by the update table, matched against the next expected one; after an
   // abort the occurrences of that job may stop anywhere before its end-of-stream marker
-  task automatic check_occurrence(row_request_t request, address_t gradient);
+  task automatic check_occurrence(row_request_t request, address_t gradient, address_t momentum);
     occurrence_item_t item;
     occurrences_total++;
     rows_accepted++;
@@ -885,8 +896,13 @@ module tb_row_addr;
       $fatal(1, "occurrence of bag %0d differs: address %h expected %h", bag_info[item.bag].number,
              request.address, item.address);
     end
-    if (!slot_aborted[request.slot] && (request.first_row != item.first || request.zero)) begin
+    if (!slot_aborted[request.slot] && (request.first_row != item.first ||
+                                        request.zero != item.drop)) begin
       $fatal(1, "occurrence first_row %0b zero %0b", request.first_row, request.zero);
+    end
+    if (slot_adagrad[request.slot] && momentum != address_t'(item.momentum)) begin
+      $fatal(1, "position of row at %h names momentum %h, expected %h", request.address, momentum,
+             item.momentum);
     end
     if (item.first && accepted_headers.size() != 0 && accepted_headers[0] == item.bag) begin
       void'(accepted_headers.pop_front());
@@ -948,7 +964,8 @@ module tb_row_addr;
             64'h0000_FFFF_FFFF_FFFF;
         expected_occurrences.push_back('{bag: bag_info.size(), slot: slot, address: address,
                                        weight: record.weight, first: r == 0, last: record.last,
-                                       marker: 1'b0, gradient: bag.output_address});
+                                       marker: 1'b0, gradient: bag.output_address, drop: 1'b0,
+                                       momentum: 0});
       end
       header_queue.push_back(bag_info.size());
       bag_info.push_back(bag);
@@ -962,7 +979,124 @@ module tb_row_addr;
     header_queue.push_back(end_id);
     record_queue.push_back('{bag: end_id, index: -1});
     expected_occurrences.push_back('{bag: end_id, slot: slot, address: 0, weight: 0,
-                                   first: 1'b1, last: 1'b1, marker: 1'b1, gradient: 0});
+                                   first: 1'b1, last: 1'b1, marker: 1'b1, gradient: 0,
+                                   drop: 1'b0, momentum: 0});
+  endtask
+
+  // An adagrad job: runs of positions without headers, each position with its own gradient
+  // address and drop mark, then the end-of-stream header and record. Consecutive runs may name
+  // the same row, as positions r, s, r do when s goes to the other port.
+  task automatic add_adagrad_job(int slot, int run_count, int longest, int row_range,
+                                 int drop_percent);
+    table_desc_t table_desc;
+    int dim;
+    int end_id;
+    longint unsigned previous_row;
+    dim = pick(8, MAX_DIM);
+    table_desc.format = row_format_e'(pick(0, 2));
+    table_desc.dim = dim_t'(dim);
+    table_desc.pitch = PITCH_WIDTH'(4 * pick(
+        spec_row_bytes(
+            dim, int'(table_desc.format)
+        ) / 4,
+        spec_row_bytes(
+            dim, int'(table_desc.format)) / 4 + 16
+    ));
+    table_desc.base = {next_random(), next_random()} & 48'h7FFF_FFFF_FFFC;
+    table_desc.rows = '1;
+    table_desc.cacheable = chance(50);
+    slot_table[slot] = table_desc;
+    slot_momentum[slot] = {next_random(), next_random()} & 48'h3FFF_FFFF_FFFC;
+    slot_aborted[slot] = 1'b0;
+    slot_live[slot] = 1'b1;
+    slot_scatter[slot] = 1'b1;
+    slot_adagrad[slot] = 1'b1;
+    previous_row = pick(0, row_range - 1);
+    for (int run = 0; run < run_count; run++) begin
+      bag_t bag;
+      int count = pick(1, longest);
+      longint unsigned row_index = chance(20) ? previous_row : pick(0, row_range - 1);
+      previous_row = row_index;
+      bag = '{
+          slot: slot,
+          number: run,
+          count: count,
+          output_address: 0,
+          first_record: record_store.size(),
+          sent: 0,
+          terminated: 0,
+          header_taken: 0,
+          dropped: 0,
+          opened: 0,
+          base: 0,
+          rows_seen: 0,
+          complete: 0
+      };
+      for (int r = 0; r < count; r++) begin
+        index_record_t   record;
+        longint unsigned address;
+        record = '0;
+        record.row = ROW_COUNT_WIDTH'(row_index);
+        record.weight = chance(50) ? 32'h3F80_0000 : next_random();
+        record.last = r == count - 1;
+        record.drop = chance(drop_percent);
+        record.gradient = {next_random(), next_random()} & 48'hFFFF_FFFF_FFC0;
+        record_store.push_back(record);
+        record_queue.push_back('{bag: bag_info.size(), index: r});
+        address = (table_desc.base + row_index * longint'(table_desc.pitch)) &
+            64'h0000_FFFF_FFFF_FFFF;
+        expected_occurrences.push_back(
+            '{bag: bag_info.size(), slot: slot, address: address, weight: record.weight,
+            first: r == 0, last: record.last, marker: 1'b0, gradient: record.gradient,
+            drop: record.drop,
+            momentum: (longint'(slot_momentum[slot]) + 4 * row_index) & 64'h0000_FFFF_FFFF_FFFF});
+      end
+      bag_info.push_back(bag);
+    end
+    end_id = bag_info.size();
+    bag_info.push_back('{slot: slot, number: run_count, count: 1, output_address: 0,
+                       first_record: record_store.size(), sent: 0, terminated: 0,
+                       header_taken: 0, dropped: 0, opened: 0, base: 0, rows_seen: 0,
+                       complete: 0});
+    stream_end_bag[end_id] = 1'b1;
+    header_queue.push_back(end_id);
+    record_queue.push_back('{bag: end_id, index: -1});
+    expected_occurrences.push_back('{bag: end_id, slot: slot, address: 0, weight: 0,
+                                   first: 1'b1, last: 1'b1, marker: 1'b1, gradient: 0,
+                                   drop: 1'b0, momentum: 0});
+  endtask
+
+  // runs issue in position order, one at a time, and after a gather job in the same stream
+  task automatic phase_adagrad(string name, bit abort, bit pressure, bit after_gather);
+    clear_models();
+    if (pressure) begin
+      set_knobs(pick(30, 100), pick(30, 100), pick(0, 100), 100, 100, 0);
+      occurrence_percent = pick(10, 100);
+    end else begin
+      set_knobs(100, 100, 100, 100, 100, 0);
+    end
+    if (after_gather) begin
+      add_job(0, pick(1, 10), 1, 20, 0, 0, 1'b1);
+      publish_jobs();
+      finish_phase({name, ", gather ahead"});
+      slot_live[0] = 1'b0;
+    end
+    add_adagrad_job(pick(0, JOB_SLOTS - 1), pick(1, 80), pick(1, 6), pick(1, 1000), 20);
+    publish_jobs();
+    if (abort) abort_cycle[expected_occurrences[0].slot] = cycle + pick(0, 300);
+    check_queued = !abort;
+    finish_phase(name);
+    if (expected_occurrences.size() != 0) begin
+      $fatal(1, "%s: %0d positions never sent", name, expected_occurrences.size());
+    end
+    if (!pressure) begin
+      for (int i = 1; i < occurrence_cycles.size(); i++) begin
+        if (occurrence_cycles[i] - occurrence_cycles[i-1] > 3) begin
+          $fatal(1, "%s: gap of %0d cycles before position %0d", name,
+                 occurrence_cycles[i] - occurrence_cycles[i-1], i);
+        end
+      end
+    end
   endtask
 
   // scatter-add bags issue in index order, one slot at a time and with no spacing between rows
@@ -1291,6 +1425,10 @@ module tb_row_addr;
     for (int i = 0; i < 4; i++) phase_scatter($sformatf("scatter %0d", i), 1'b0, 1'b0);
     for (int i = 0; i < 6; i++) phase_scatter($sformatf("scatter with stalls %0d", i), 1'b0, 1'b1);
     for (int i = 0; i < 8; i++) phase_scatter($sformatf("scatter abort %0d", i), 1'b1, 1'b1);
+    for (int i = 0; i < 4; i++) phase_adagrad($sformatf("adagrad %0d", i), 1'b0, 1'b0, i == 0);
+    for (int i = 0; i < 6; i++)
+    phase_adagrad($sformatf("adagrad with stalls %0d", i), 1'b0, 1'b1, 1'b0);
+    for (int i = 0; i < 8; i++) phase_adagrad($sformatf("adagrad abort %0d", i), 1'b1, 1'b1, 1'b0);
     for (int i = 0; i < 3; i++) phase_random($sformatf("final %0d", i), 0, 0);
 
     // every window stage must have met an invalidate, a release and a same-cycle match
