@@ -400,8 +400,8 @@ module formal_update_table (
     end
     if (32'(job_dim) < MIN_DIM || 32'(job_dim) > MAX_DIM) pipeline_bad = 1'b1;
 
-    // the harness runs scatter-add jobs only, so no destination is held for a run's writes
-    if (u_table.destination_held != '0) pipeline_bad = 1'b1;
+    // the harness runs scatter-add jobs only, so no run holds a destination or waits to close
+    if (u_table.destination_held != '0 || u_table.u_ended.count != '0) pipeline_bad = 1'b1;
   end
 
   // the recency order is a total order

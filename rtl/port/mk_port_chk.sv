@@ -18,6 +18,8 @@ module mk_port_chk
     input logic                   row_drain_valid,
     input logic                   writer_header_valid,
     input logic                   writer_second_pending,
+    input logic                   writer_momentum,
+    input logic                   table_runs,
     input logic                   writer_words_announced,
     input logic                   writer_addressed,
     input logic                   writer_outstanding,
@@ -61,7 +63,7 @@ module mk_port_chk
   row_writer_quiet_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !busy |-> !row_drain_valid && !writer_header_valid && !writer_second_pending
-      && !writer_words_announced && !writer_addressed && !writer_outstanding && !writer_awvalid
+      && !writer_momentum && !table_runs && !writer_words_announced && !writer_addressed && !writer_outstanding && !writer_awvalid
       && !writer_wvalid);
 
 endmodule
@@ -104,6 +106,9 @@ bind mk_port mk_port_chk #(
     .row_drain_valid(row_drain.row_valid || row_drain.word_valid),
     .writer_header_valid(u_row_writer.header_valid),
     .writer_second_pending(u_row_writer.second_pending),
+    .writer_momentum(u_row_writer.momentum_pending || u_row_writer.momentum_valid ||
+                     u_row_writer.momentum_turn),
+    .table_runs(u_update_table.destination_held != '0),
     .writer_words_announced(u_row_writer.words_announced != '0),
     .writer_addressed(u_row_writer.addressed != '0),
     .writer_outstanding(u_row_writer.outstanding),

@@ -97,10 +97,14 @@ module mk_update_table
   logic [CLOSING_COUNT-1:0] closing_valid;
   address_t closing_address[CLOSING_COUNT];
 
-  // run mode: a closed run keeps its destination until both of its writes are answered
+  // Run mode: an ended run keeps its destination until both of its writes are answered, and its
+  // closing entry holds what the close request needs once the run's steps are written.
   logic [DESTINATION_COUNT-1:0] destination_held;
   logic [CLOSING_COUNT-1:0] closing_run;
   destination_t closing_destination[CLOSING_COUNT];
+  slot_t closing_slot[CLOSING_COUNT];
+  gradient_word_t closing_park[CLOSING_COUNT];
+  address_t closing_momentum[CLOSING_COUNT];
 
   // compare stage
   occurrence_t incoming;
@@ -285,9 +289,9 @@ module mk_update_table
       !queue_full;
 
   // A run issues its momentum read, its row read and then one gradient entry per position. The
-  // run's last position closes the destination in the cycle of its gradient entry and leaves, so
-  // the close is forwarded to the occurrence behind it in the compare stage. The close waits
-  // until the reorder buffer has taken the row read, so a closing row is never read.
+  // run's last position takes a closing entry in the cycle of its gradient entry and leaves, so
+  // the closing row is forwarded to the occurrence behind it in the compare stage. The close
+  // request itself waits until every gradient step of the run is written.
   typedef enum logic [1:0] {
     RUN_MOMENTUM,
     RUN_PARK,
@@ -299,17 +303,16 @@ module mk_update_table
   logic run_claim;
   logic park_push;
   logic run_push;
-  logic run_close;
+  logic run_end;
   logic close_forward;
-  logic park_waiting;
 
   assign run_claim = live && run_mode && run_step == RUN_MOMENTUM && !closing_wait && free_any &&
       gradient_room && !queue_full;
   assign park_push = live && run_mode && run_step == RUN_PARK && !queue_full;
   assign run_push = live && run_mode && run_step == RUN_GRADIENT && !queue_full &&
-      (!action_row.last || closing_free_any && !park_waiting);
-  assign run_close = run_push && action_row.last;
-  assign close_forward = run_close && compare_valid && compare_same;
+      (!action_row.last || closing_free_any);
+  assign run_end = run_push && action_row.last;
+  assign close_forward = run_end && compare_valid && compare_same;
 
   // a close never moves the action stage on, so the next compare always sees it
   always_comb begin
@@ -444,11 +447,34 @@ module mk_update_table
 
   assign row.valid = queue_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) park_waiting <= 1'b0;
-    else if (park_push) park_waiting <= 1'b1;
-    else if (row.valid && row.ready && row.request.scatter.kind == ENTRY_PARK) park_waiting <= 1'b0;
-  end
+  // ended runs in run order, each closed once its destination has no step in flight
+  logic ended_valid;
+  logic ended_full;
+  closing_t ended_closing;
+  logic run_close;
+
+  mk_fifo #(
+      .DEPTH(CLOSING_COUNT),
+      .WIDTH(CLOSING_WIDTH)
+  ) u_ended (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(run_end),
+      .push_data(closing_free_index),
+      .pop(run_close),
+      .pop_valid(ended_valid),
+      .pop_data(ended_closing),
+      .full(ended_full)
+  );
+
+  assign run_close = ended_valid && (!close.valid || close.ready) &&
+      destination_count[closing_destination[ended_closing]] == '0;
+
+  // a closing entry is free for every run that has none, so the queue never overflows
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ended;
+  assign unused_ended = ended_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // entry and release information is for the window of gather rows
   /* verilator lint_off UNUSEDSIGNAL */
@@ -475,15 +501,15 @@ module mk_update_table
       close.request.park <= '0;
       close.request.momentum_address <= '0;
     end else if (run_close) begin
-      close.request.slot <= action_row.slot;
-      close.request.destination <= run_destination;
-      close.request.closing <= closing_free_index;
-      close.request.base <= run_base;
+      close.request.slot <= closing_slot[ended_closing];
+      close.request.destination <= closing_destination[ended_closing];
+      close.request.closing <= ended_closing;
+      close.request.base <= acc_word_t'(closing_destination[ended_closing]) * acc_word_t'(words);
       close.request.words <= words;
-      close.request.address <= action_row.address;
+      close.request.address <= closing_address[ended_closing];
       close.request.adagrad <= 1'b1;
-      close.request.park <= current_gradient;
-      close.request.momentum_address <= action_row.momentum;
+      close.request.park <= closing_park[ended_closing];
+      close.request.momentum_address <= closing_momentum[ended_closing];
     end
   end
 
@@ -502,20 +528,20 @@ module mk_update_table
     end else begin
       for (int d = 0; d < DESTINATION_COUNT; d++) begin
         if (drop_all || (close_push && close_destination == destination_t'(d)) ||
-            (run_close && run_destination == destination_t'(d))) begin
+            (run_end && run_destination == destination_t'(d))) begin
           destination_valid[d] <= 1'b0;
         end else if ((open_push || run_claim) && free_index == destination_t'(d)) begin
           destination_valid[d] <= 1'b1;
         end
-        if (run_close && run_destination == destination_t'(d)) begin
+        if (run_end && run_destination == destination_t'(d)) begin
           destination_held[d] <= 1'b1;
         end else if (written_run && written_destination == destination_t'(d)) begin
           destination_held[d] <= 1'b0;
         end
         destination_count[d] <= destination_count[d] +
-            count_t'((join_push || open_push) && touch_index == destination_t'(d)) -
-            count_t'(status.occurrence_valid && !run_mode &&
-                     status.occurrence_destination == destination_t'(d));
+            count_t'((join_push || open_push) && touch_index == destination_t'(d) ||
+                     run_push && run_destination == destination_t'(d)) -
+            count_t'(status.occurrence_valid && status.occurrence_destination == destination_t'(d));
       end
     end
   end
@@ -534,7 +560,7 @@ module mk_update_table
       closing_valid <= '0;
     end else begin
       for (int c = 0; c < CLOSING_COUNT; c++) begin
-        if ((close_push || run_close) && closing_free_index == closing_t'(c)) begin
+        if ((close_push || run_end) && closing_free_index == closing_t'(c)) begin
           closing_valid[c] <= 1'b1;
         end else if (status.written_valid && status.written_closing == closing_t'(c)) begin
           closing_valid[c] <= 1'b0;
@@ -548,10 +574,13 @@ module mk_update_table
       if (close_push && closing_free_index == closing_t'(c)) begin
         closing_address[c] <= destination_address[close_destination];
         closing_run[c] <= 1'b0;
-      end else if (run_close && closing_free_index == closing_t'(c)) begin
+      end else if (run_end && closing_free_index == closing_t'(c)) begin
         closing_address[c] <= action_row.address;
         closing_run[c] <= 1'b1;
         closing_destination[c] <= run_destination;
+        closing_slot[c] <= action_row.slot;
+        closing_park[c] <= current_gradient;
+        closing_momentum[c] <= action_row.momentum;
       end
     end
   end

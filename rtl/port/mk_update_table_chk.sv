@@ -56,7 +56,8 @@ module mk_update_table_chk
   logic job_done;
 
   assign step_issued = row_valid && row_ready &&
-      (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_JOIN);
+      (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_JOIN ||
+       request.scatter.kind == ENTRY_RUN_GRADIENT);
   assign open_issued = row_valid && row_ready &&
       (request.scatter.kind == ENTRY_OPEN || request.scatter.kind == ENTRY_MOMENTUM);
   assign close_taken = close_valid && close_ready;
@@ -82,7 +83,8 @@ module mk_update_table_chk
         if (32'(k) < 32'(queue_count) &&
             queue_request[k].scatter.destination == destination_t'(d) &&
             (queue_request[k].scatter.kind == ENTRY_OPEN ||
-             queue_request[k].scatter.kind == ENTRY_JOIN)) begin
+             queue_request[k].scatter.kind == ENTRY_JOIN ||
+             queue_request[k].scatter.kind == ENTRY_RUN_GRADIENT)) begin
           queued[d] = queued[d] + 1'b1;
         end
       end
@@ -423,7 +425,8 @@ module mk_update_table_chk
           if (push_kind == ENTRY_MOMENTUM) run_ended[d] <= 1'b0;
           if (push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row) run_ended[d] <= 1'b1;
         end
-        if (close_taken && close_request.adagrad && close_request.destination == destination_t'(d)) begin
+        if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row &&
+            push_destination == destination_t'(d)) begin
           held[d] <= 1'b1;
         end else if (written_valid && run_writing[written_closing] &&
                      destination_t'(d) == held_destination(
@@ -490,16 +493,9 @@ module mk_update_table_chk
       !destination_valid[push_destination] && !held[push_destination] &&
       !destination_held[push_destination]);
 
-  // held from the close until its written pulse, the close shown counting as held
-  logic [DESTINATION_COUNT-1:0] held_now;
-
-  always_comb begin
-    held_now = held;
-    if (close_valid && close_request.adagrad) held_now[close_request.destination] = 1'b1;
-  end
-
+  // held from the run's last position until its written pulse
   held_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) held_now == destination_held);
+  assert property (@(posedge clk) disable iff (!rst_n) held == destination_held);
 
   // a destination closes only at its run's last position
   run_closes_at_last :
@@ -532,7 +528,7 @@ module mk_update_table_chk
   run_gradient_uses_owned_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && request.scatter.kind == ENTRY_RUN_GRADIENT |->
-      (owned[request.scatter.destination] || held_now[request.scatter.destination]) &&
+      owned[request.scatter.destination] &&
       request.bag == owned_base[request.scatter.destination]);
 
   park_slot_in_range :

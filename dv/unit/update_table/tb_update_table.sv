@@ -135,11 +135,13 @@ module tb_update_table #(
   int run_expect;
   int run_destination;
   int run_park;
-  int run_last_item;
-  bit run_closed;
-  bit run_started;
-  bit run_last_taken;
-  int deferred_closing;
+  typedef struct {
+    int destination;
+    int park;
+    longint unsigned row;
+  } ended_run_t;
+
+  ended_run_t ended_runs[$];
   bit destination_held[DESTINATION_COUNT];
   int closing_destination[CLOSING_COUNT];
   int park_queue[$];
@@ -255,11 +257,7 @@ module tb_update_table #(
     run_expect = 0;
     run_destination = -1;
     run_park = -1;
-    run_last_item = -1;
-    run_closed = 1'b1;
-    run_started = 1'b0;
-    run_last_taken = 1'b0;
-    deferred_closing = -1;
+    ended_runs.delete();
     park_queue.delete();
     park_due.delete();
     runs = 0;
@@ -465,8 +463,6 @@ module tb_update_table #(
           $fatal(1, "run of row %0d starts with an entry of kind %0d", item.row,
                  request.scatter.kind);
         end
-        if (!run_closed && !aborted)
-          $fatal(1, "run of row %0d starts before the last closed", item.row);
         if (request.address != address_t'(momentum_of(
                 item.row
             )) || int'(request.bytes) != 4 || request.format != FORMAT_FP32 || request.zero) begin
@@ -488,12 +484,7 @@ module tb_update_table #(
         destination_row[d] = item.row;
         run_destination = d;
         run_park = p;
-        run_closed = 1'b0;
-        run_started = 1'b1;
-        run_last_taken = 1'b0;
         live_slots.push_back(p);
-        run_last_item = index;
-        while (!items[run_last_item].last) run_last_item++;
         opens++;
         runs++;
         run_expect = 1;
@@ -528,14 +519,14 @@ module tb_update_table #(
         end
         if (item.drop) joins++;
         expected_item = index + 1;
-        // the datapath writes the row and frees the slot only after the run's last step
+        destination_in_flight[d]++;
+        steps.push_back('{kind: ENTRY_RUN_GRADIENT, destination: d, row: item.row, ordinal: 0,
+                        read: 0, bag_end: 0, accepted: cycle});
+        // the run's last position ends it, and the close follows once its steps are written
         if (item.last) begin
-          run_last_taken = 1'b1;
-          if (deferred_closing >= 0) begin
-            writes[deferred_closing].due = cycle + pick(write_low, write_high);
-            park_due[park_due.size()-1] = cycle + pick(1, 40);
-            deferred_closing = -1;
-          end
+          ended_runs.push_back('{destination: d, park: p, row: item.row});
+          destination_open[d] = 1'b0;
+          destination_held[d] = 1'b1;
         end
         run_expect = item.last ? 0 : 2;
       end
@@ -639,23 +630,26 @@ module tb_update_table #(
     end
   endtask
 
-  // a run's close as it first shows, made by the run's last position
+  // a run's close as it first shows, in run order once the run's last step is written
   task automatic note_run_close(close_request_t request);
     int d = int'(request.destination);
     int c = int'(request.closing);
     int words = spec_words(job.dim);
+    ended_run_t ended;
     if (!request.adagrad) $fatal(1, "close of a run without the adagrad flag");
-    if (run_closed || !run_started) $fatal(1, "close with no run open");
-    if (presented <= run_last_item)
-      $fatal(1, "destination %0d closed before its run's last position", d);
-    if (d != run_destination || int'(request.park) != run_park) begin
-      $fatal(1, "close of destination %0d slot %0d, run holds %0d slot %0d", d, request.park,
-             run_destination, run_park);
+    if (ended_runs.size() == 0) $fatal(1, "close of destination %0d before its run ended", d);
+    ended = ended_runs.pop_front();
+    if (d != ended.destination || int'(request.park) != ended.park) begin
+      $fatal(1, "close of destination %0d slot %0d, the oldest ended run holds %0d slot %0d", d,
+             request.park, ended.destination, ended.park);
+    end
+    if (destination_in_flight[d] != 0) begin
+      $fatal(1, "close of destination %0d with %0d steps in flight", d, destination_in_flight[d]);
     end
     if (request.address != address_t'(address_of(
-            destination_row[d]
+            ended.row
         )) || request.momentum_address != address_t'(momentum_of(
-            destination_row[d]
+            ended.row
         ))) begin
       $fatal(1, "close of destination %0d names another row or momentum", d);
     end
@@ -664,11 +658,8 @@ module tb_update_table #(
     end
     if (closing_busy[c]) $fatal(1, "closing entry %0d reused before its written pulse", c);
     closing_busy[c] = 1'b1;
-    closing_row[c] = destination_row[d];
+    closing_row[c] = ended.row;
     closing_destination[c] = d;
-    destination_open[d] = 1'b0;
-    destination_held[d] = 1'b1;
-    run_closed = 1'b1;
     end_closes++;
   endtask
 
@@ -678,17 +669,12 @@ module tb_update_table #(
     closing_taken[c] = 1'b1;
     writes[c] = '{
         row: closing_row[c],
-        value: total_of.exists(closing_row[c]) ? memory_next(closing_row[c]) : 0,
+        value: memory_next(closing_row[c]),
         due: cycle + pick(write_low, write_high)
     };
     write_pending[c] = 1'b1;
     park_queue.push_back(int'(request.park));
     park_due.push_back(cycle + pick(1, 40));
-    if (!run_last_taken) begin
-      writes[c].due = longint'(WATCHDOG_CYCLES) * 2;
-      park_due[park_due.size()-1] = longint'(WATCHDOG_CYCLES) * 2;
-      deferred_closing = c;
-    end
   endtask
 
   function automatic int memory_next(longint unsigned row_index);
@@ -774,6 +760,10 @@ module tb_update_table #(
   // one completed occurrence, applied to its destination in issue order
   task automatic complete_step(step_t step);
     int base;
+    if (step.kind == ENTRY_RUN_GRADIENT) begin
+      destination_in_flight[step.destination]--;
+      return;
+    end
     if (step.kind == ENTRY_OPEN) begin
       int now = memory.exists(step.row) ? memory[step.row] : 0;
       if (now != step.read) $fatal(1, "row %0d written while its opening read was out", step.row);
