@@ -52,6 +52,7 @@ rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_bags.sv
 rtl/port/mk_reduce_rows.sv
 rtl/port/mk_reduce_group.sv
+rtl/port/mk_optimizer.sv
 rtl/port/mk_rob_lookup.sv
 rtl/port/mk_rob.sv
 rtl/port/mk_rob_tracker.sv

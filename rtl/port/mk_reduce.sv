@@ -76,6 +76,23 @@ module mk_reduce
   assign step_open = step.scatter.kind == ENTRY_OPEN;
   assign step_join = step.scatter.kind == ENTRY_JOIN;
   assign step_update = step_open || step_join;
+
+  // adagrad step decode; a dropped position comes as one step without lanes
+  logic step_momentum;
+  logic step_park;
+  logic step_run;
+  logic step_adagrad;
+  logic step_updated;
+  logic run_contributes;
+  logic run_flag;
+
+  assign step_momentum = step.scatter.kind == ENTRY_MOMENTUM;
+  assign step_park = step.scatter.kind == ENTRY_PARK;
+  assign step_run = step.scatter.kind == ENTRY_RUN_GRADIENT;
+  assign step_adagrad = step_momentum || step_park || step_run;
+  assign run_contributes = step_run && !step.error && step_data_groups != '0;
+  assign run_flag = step_run && step.row_end && !step_discard && step.groups != '0 &&
+      (step.error || destination_failed) && jobs.job[step.slot].range_rule == RANGE_ZERO;
   assign gradient_address = step.scatter.gradient + gradient_word_t'(step.word - step.bag);
   assign table_format = jobs.job[step.slot].table_desc.format;
 
@@ -85,12 +102,33 @@ module mk_reduce
   assign occurrence_failed = gradient_failed[step.scatter.gradient] ||
       (step_open && step.error) || (step_join && destination_failed);
   assign step_data_groups = step_discard ? '0 : step.groups;
-  assign step_groups = step_gradient_load ? '0 : step_data_groups;
+  assign step_groups = step_gradient_load || step_momentum || step_park ? '0 :
+      step_run && step.error ? '0 : step_data_groups;
   assign step_flag = step_update && step.row_end && occurrence_failed && !step_discard &&
       jobs.job[step.slot].range_rule == RANGE_ZERO;
-  assign step_reads = step_scatter ? step_join && step_groups != '0 :
-      !step.first_row && step_groups != '0;
+  assign step_reads = step_scatter ? (step_join || (step_run && step_updated)) &&
+      step_groups != '0 : !step.first_row && step_groups != '0;
   assign step_sum_read = step_reads && !step_max;
+
+  // optimizer steps take the lanes ahead of unpack steps
+  logic opt_valid;
+  logic opt_ready;
+  logic opt_accept;
+  logic opt_square;
+  acc_word_t opt_word;
+  group_mask_t opt_groups;
+  gradient_word_t opt_gradient;
+  logic [31:0] opt_weight;
+  slot_t opt_slot;
+  destination_t opt_destination;
+  logic issue;
+  acc_word_t issue_word;
+  group_mask_t issue_groups;
+  row_format_e opt_format;
+
+  assign issue_word = opt_valid ? opt_word : step.word;
+  assign issue_groups = opt_valid ? opt_groups : step_groups;
+  assign opt_format = jobs.job[opt_slot].table_desc.format;
 
   // step pipeline, one stage per cycle from the tile read to the write
   logic [SCATTER_WRITE_STAGE:1] stage_valid;
@@ -105,11 +143,31 @@ module mk_reduce
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
-    else stage_valid <= {rounding, stage_valid[WRITE_STAGE-1:1], accept};
+    else stage_valid <= {rounding, stage_valid[WRITE_STAGE-1:1], issue};
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (opt_accept) begin
+      stage[1] <= '{
+          word: opt_word,
+          bag: opt_word,
+          slot: opt_slot,
+          groups: opt_groups,
+          max_mode: 1'b0,
+          first_row: 1'b0,
+          bag_end: 1'b0,
+          discard: 1'b0,
+          scatter: 1'b1
+      };
+      scatter_stage[1] <= '{
+          write: !opt_square,
+          occurrence_end: 1'b0,
+          destination: opt_destination,
+          flag: 1'b0,
+          round_half: !opt_square && opt_format == FORMAT_FP16,
+          round_brain: !opt_square && opt_format == FORMAT_BF16
+      };
+    end else if (accept) begin
       stage[1] <= '{
           word: step.word,
           bag: step.bag,
@@ -123,11 +181,11 @@ module mk_reduce
       };
       scatter_stage[1] <= '{
           write: !(step_join && occurrence_failed),
-          occurrence_end: step_update && step.row_end,
+          occurrence_end: (step_update || step_run) && step.row_end,
           destination: step.scatter.destination,
-          flag: step_flag,
-          round_half: table_format == FORMAT_FP16,
-          round_brain: table_format == FORMAT_BF16
+          flag: step_flag || run_flag,
+          round_half: !step_adagrad && table_format == FORMAT_FP16,
+          round_brain: !step_adagrad && table_format == FORMAT_BF16
       };
     end
     for (int unsigned position = 2; position <= SCATTER_WRITE_STAGE; position++) begin
@@ -146,8 +204,8 @@ module mk_reduce
   always_comb begin
     hazard = 1'b0;
     for (int unsigned position = 1; position <= SCATTER_WRITE_STAGE; position++) begin
-      if (stage_valid[position] && stage[position].word == step.word &&
-          (stage[position].groups & step_groups) != '0) begin
+      if (stage_valid[position] && stage[position].word == issue_word &&
+          (stage[position].groups & issue_groups) != '0) begin
         hazard = 1'b1;
       end
     end
@@ -157,7 +215,7 @@ module mk_reduce
   // cycle, because scatter steps write one stage later. The two kinds never share a job.
   logic kind_change;
 
-  assign kind_change = !step_scatter && stage_valid[1] && stage[1].scatter;
+  assign kind_change = !opt_valid && !step_scatter && stage_valid[1] && stage[1].scatter;
 
   // max steps read the accumulator late, so the old value meets the product at the write stage
   group_mask_t max_read_groups;
@@ -203,11 +261,15 @@ module mk_reduce
   assign drain_starved = read_request && !read_pending && !word_valid_q;
 
   // steps win the read ports unless the drain output register is empty
-  assign step.ready = rst_n && !hazard &&
+  assign step.ready = rst_n && !opt_valid && !hazard &&
       !(step_sum_read && (step_groups & max_read_groups) != '0) &&
-      !(drain_starved && step_reads) && !(step_update && step_hold) && !kind_change;
+      !(drain_starved && step_reads) && !((step_update || step_adagrad) && step_hold) &&
+      !kind_change;
+  assign opt_ready = rst_n && !hazard && (opt_groups & max_read_groups) == '0 && !drain_starved;
   assign accept = step.valid && step.ready;
-  assign step_read = accept && step_sum_read;
+  assign opt_accept = opt_valid && opt_ready;
+  assign issue = accept || opt_accept;
+  assign step_read = (accept && step_sum_read) || opt_accept;
   assign drain_read = drain_possible && !step_read && max_read_groups == '0;
 
   always_ff @(posedge clk) begin
@@ -253,6 +315,8 @@ module mk_reduce
   logic [LANE_GROUPS-1:0] gradient_read_enable;
   logic [LANE_GROUPS-1:0] result_load;
   group_data_t tile_read_data[LANE_GROUPS];
+  lane_data_t square_addend;
+  lane_data_t products;
   logic write_allowed;
   logic scatter_write;
   logic take_max;
@@ -304,24 +368,26 @@ module mk_reduce
   assign result_load = rounding ? write_stage.groups : '0;
 
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
-    assign tile_read_enable[group] = (step_read && step_groups[group]) ||
+    assign tile_read_enable[group] = (step_read && issue_groups[group]) ||
         max_read_groups[group] || (drain_read && read_groups[group]);
     assign tile_read_address[group] = drain_read ? read_address :
-        max_read_groups[group] ? stage[MAX_READ_STAGE].word : step.word;
+        max_read_groups[group] ? stage[MAX_READ_STAGE].word : issue_word;
     assign tile_write_enable[group] = (write_allowed && write_stage.groups[group]) ||
         (scatter_write && scatter_stage[SCATTER_WRITE_STAGE].write &&
          stage[SCATTER_WRITE_STAGE].groups[group]);
-    assign gradient_write_enable[group] = accept && step_gradient_load && step_data_groups[group];
-    assign gradient_read_enable[group] = accept && step_update && step_groups[group];
+    assign gradient_write_enable[group] = accept && (step_gradient_load || step_park) &&
+        step_data_groups[group];
+    assign gradient_read_enable[group] = (accept && step_update && step_groups[group]) ||
+        (opt_accept && !opt_square && opt_groups[group]);
 
     mk_reduce_group #(
         .LANE_GATING(LANE_GATING)
     ) u_group (
         .clk(clk),
-        .load(accept && step_groups[group]),
-        .weight(step.weight),
+        .load(issue && issue_groups[group]),
+        .weight(opt_valid ? opt_weight : step.weight),
         .value(step.value[group*GROUP_LANES+:GROUP_LANES]),
-        .addend_read(step_join || (!step_max && !step.first_row)),
+        .addend_read(step_run ? step_updated : step_join || (!step_max && !step.first_row)),
         .addend_negative(step_max && !step_scatter),
         .lane_enable(lane_enable[group]),
         .read_enable(tile_read_enable[group]),
@@ -334,13 +400,18 @@ module mk_reduce
         .addend_value(step_open),
         .keep_value(step_open && occurrence_failed),
         .gradient_write_enable(gradient_write_enable[group]),
-        .gradient_write_address(step.word[GRADIENT_WORD_WIDTH-1:0]),
+        .gradient_write_address(step_park ? gradient_address :
+                                step.word[GRADIENT_WORD_WIDTH-1:0]),
         .gradient_read_enable(gradient_read_enable[group]),
-        .gradient_read_address(gradient_address),
+        .gradient_read_address(opt_valid ? opt_gradient : gradient_address),
         .result_load(result_load[group]),
         .scatter_write(scatter_write),
         .round_half(scatter_stage[SCATTER_WRITE_STAGE].round_half),
-        .round_brain(scatter_stage[SCATTER_WRITE_STAGE].round_brain)
+        .round_brain(scatter_stage[SCATTER_WRITE_STAGE].round_brain),
+        .square(opt_valid && opt_square),
+        .apply(opt_valid && !opt_square),
+        .lane_sum(square_addend[group*GROUP_LANES+:GROUP_LANES]),
+        .result(products[group*GROUP_LANES+:GROUP_LANES])
     );
 
     assign tile_word[group*GROUP_LANES+:GROUP_LANES] = tile_read_data[group];
@@ -385,6 +456,16 @@ module mk_reduce
 
   // closed destinations and their drains
   logic rows_busy;
+  logic intake_valid;
+  logic intake_ready;
+  close_request_t intake_request;
+  logic intake_skip;
+  logic [31:0] intake_momentum;
+  logic done_valid;
+  logic done_ready;
+  close_request_t done_request;
+  logic done_skip;
+  logic [31:0] done_momentum;
 
   mk_reduce_rows u_rows (
       .clk(clk),
@@ -392,11 +473,26 @@ module mk_reduce
       .close(close),
       .jobs(jobs),
       .step_destination(step.scatter.destination),
-      .open_valid(accept && step_open),
+      .open_valid(accept && (step_open || step_momentum)),
       .open_failed(step.error || step_discard),
-      .update_valid(accept && step_update && !occurrence_failed && !step_discard),
+      .update_valid((accept && step_update && !occurrence_failed && !step_discard) ||
+                    (accept && run_contributes && step.row_end)),
+      .fail_valid(accept && step_park && (step.error || step_discard)),
+      .momentum_valid(accept && step_momentum),
+      .momentum_value(step.value[0]),
       .step_failed(destination_failed),
+      .step_updated(step_updated),
       .step_hold(step_hold),
+      .intake_valid(intake_valid),
+      .intake_ready(intake_ready),
+      .intake_request(intake_request),
+      .intake_skip(intake_skip),
+      .intake_momentum(intake_momentum),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_request(done_request),
+      .done_skip(done_skip),
+      .done_momentum(done_momentum),
       .header_valid(row_drain.row_valid),
       .header_ready(row_drain.row_ready),
       .header(row_drain.row),
@@ -406,6 +502,40 @@ module mk_reduce
       .read_last(row_last),
       .read_issue(drain_read && read_row),
       .busy(rows_busy)
+  );
+
+  // adagrad square, fold, scalar and apply
+  logic optimizer_busy;
+
+  mk_optimizer #(
+      .CLOCK_GATING(LANE_GATING)
+  ) u_optimizer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .jobs(jobs),
+      .intake_valid(intake_valid),
+      .intake_ready(intake_ready),
+      .intake_request(intake_request),
+      .intake_skip(intake_skip),
+      .intake_momentum(intake_momentum),
+      .step_valid(opt_valid),
+      .step_ready(opt_ready),
+      .step_square(opt_square),
+      .step_word(opt_word),
+      .step_groups(opt_groups),
+      .step_gradient(opt_gradient),
+      .step_weight(opt_weight),
+      .step_slot(opt_slot),
+      .step_destination(opt_destination),
+      .addend(square_addend),
+      .products(products),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_request(done_request),
+      .done_skip(done_skip),
+      .done_momentum(done_momentum),
+      .park_free(status.park_free),
+      .busy(optimizer_busy)
   );
 
   // occurrences end at their last write
@@ -445,7 +575,7 @@ module mk_reduce
   assign events.array_error = '0;
   assign events.port_done = '0;
 
-  assign busy = bags_busy || rows_busy || stage_valid != '0 || read_pending || word_valid_q ||
-      flagged != '0;
+  assign busy = bags_busy || rows_busy || optimizer_busy || stage_valid != '0 || read_pending ||
+      word_valid_q || flagged != '0;
 
 endmodule

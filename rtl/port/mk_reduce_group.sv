@@ -26,7 +26,11 @@ module mk_reduce_group
     input  logic                                   result_load,
     input  logic                                   scatter_write,
     input  logic                                   round_half,
-    input  logic                                   round_brain
+    input  logic                                   round_brain,
+    input  logic                                   square,
+    input  logic                                   apply,
+    input  logic           [GROUP_LANES-1:0][31:0] lane_sum,
+    output logic           [GROUP_LANES-1:0][31:0] result
 );
 
   // The operand registers sit on the lanes' gated clock behind an enable. A gate of their own would
@@ -48,9 +52,13 @@ module mk_reduce_group
   logic gradient_operand_q;
   logic addend_value_q;
   logic keep_value_q;
+  logic square_q;
+  logic apply_q;
 
   always_ff @(posedge lane_clk) begin
     if (load) begin
+      square_q <= square;
+      apply_q <= apply;
       weight_q <= weight;
       value_q <= value;
       addend_read_q <= addend_read;
@@ -86,6 +94,7 @@ module mk_reduce_group
   assign multiplier = keep_value_q ? '0 : weight_q;
 
   // lanes
+  logic [GROUP_LANES-1:0][31:0] factor;
   logic [GROUP_LANES-1:0][31:0] multiplicand;
   logic [GROUP_LANES-1:0][31:0] addend;
   logic [GROUP_LANES-1:0][31:0] product;
@@ -98,18 +107,23 @@ module mk_reduce_group
     logic [15:0] narrow;
     logic [31:0] widened;
 
+    // optimizer steps: a square step computes fma(G, G, q), an apply step fma(-k, G, row)
     always_comb begin
+      factor[lane] = square_q ? read_data[lane] : multiplier;
       if (keep_value_q) multiplicand[lane] = {value_q[lane][31], 31'd0};
+      else if (square_q || apply_q) multiplicand[lane] = read_data[lane];
       else if (gradient_operand_q) multiplicand[lane] = gradient[lane];
       else multiplicand[lane] = value_q[lane];
-      if (addend_value_q) addend[lane] = value_q[lane];
+      if (square_q) addend[lane] = lane_sum[lane];
+      else if (apply_q) addend[lane] = gradient[lane];
+      else if (addend_value_q) addend[lane] = value_q[lane];
       else if (addend_read_q) addend[lane] = read_data[lane];
       else addend[lane] = {addend_negative_q, 31'd0};
     end
 
     mk_fp_fma u_fma (
         .clk(lane_clk),
-        .a(multiplier),
+        .a(factor[lane]),
         .b(multiplicand[lane]),
         .c(addend[lane]),
         .result(product[lane])
@@ -139,6 +153,7 @@ module mk_reduce_group
     );
 
     assign rounded[lane] = round_half || round_brain ? widened : result_q[lane];
+    assign result[lane]  = product[lane];
 
     always_comb begin
       if (scatter_write) write_data[lane] = rounded[lane];

@@ -11,8 +11,24 @@ module mk_reduce_rows
     input  logic         open_valid,
     input  logic         open_failed,
     input  logic         update_valid,
+    input  logic         fail_valid,
+    input  logic         momentum_valid,
+    input  logic  [31:0] momentum_value,
     output logic         step_failed,
+    output logic         step_updated,
     output logic         step_hold,
+
+    // adagrad runs through the optimizer
+    output logic                  intake_valid,
+    input  logic                  intake_ready,
+    output close_request_t        intake_request,
+    output logic                  intake_skip,
+    output logic           [31:0] intake_momentum,
+    input  logic                  done_valid,
+    output logic                  done_ready,
+    input  close_request_t        done_request,
+    input  logic                  done_skip,
+    input  logic           [31:0] done_momentum,
 
     // row drain sequencing
     output logic        header_valid,
@@ -71,13 +87,33 @@ module mk_reduce_rows
       if (drained) draining[current] <= 1'b0;
       if (close.valid && close.ready) draining[close.request.destination] <= 1'b1;
       if (open_valid) failed[step_destination] <= open_failed;
+      else if (fail_valid) failed[step_destination] <= 1'b1;
       if (open_valid) updated[step_destination] <= update_valid;
       else if (update_valid) updated[step_destination] <= 1'b1;
     end
   end
 
-  assign step_hold   = draining[step_destination];
+  assign step_hold = draining[step_destination];
   assign step_failed = failed[step_destination];
+  assign step_updated = updated[step_destination];
+
+  // momentum of each adagrad run as read
+  logic [31:0] momentum[DESTINATIONS];
+
+  always_ff @(posedge clk) begin
+    if (momentum_valid) momentum[step_destination] <= momentum_value;
+  end
+
+  // An adagrad run goes to the optimizer unless it failed, has no contributing position or
+  // belongs to an aborted job, and even then it passes through in order to free its parking slot.
+  logic head_adagrad;
+
+  assign head_adagrad = queue_valid && queue_head.adagrad;
+  assign intake_valid = head_adagrad;
+  assign intake_request = queue_head;
+  assign intake_skip = failed[queue_head.destination] || !updated[queue_head.destination] ||
+      jobs.aborted[queue_head.slot];
+  assign intake_momentum = momentum[queue_head.destination];
 
   // drain sequencer
   logic sending;
@@ -89,9 +125,21 @@ module mk_reduce_rows
   logic [5:0] head_remainder;
   logic [2:0] last_group;
 
-  assign pop = !sending && queue_valid;
+  // runs back from the optimizer go first, other rows wait for it to empty
+  logic plain_start;
+  logic start;
+  logic start_failed;
+  close_request_t start_request;
+
+  assign plain_start = !sending && queue_valid && !queue_head.adagrad && !done_valid;
+  assign done_ready = !sending && done_valid;
+  assign start = plain_start || done_ready;
+  assign start_request = done_ready ? done_request : queue_head;
+  assign start_failed = done_ready ? done_skip :
+      failed[queue_head.destination] || !updated[queue_head.destination];
+  assign pop = plain_start || (intake_valid && intake_ready);
   assign drained = read_issue && read_last;
-  assign head_remainder = jobs.job[queue_head.slot].table_desc.dim[5:0];
+  assign head_remainder = jobs.job[start_request.slot].table_desc.dim[5:0];
   assign last_group = 3'((head_remainder - 6'd1) >> 3);
 
   always_ff @(posedge clk) begin
@@ -99,10 +147,10 @@ module mk_reduce_rows
       sending <= 1'b0;
       header_valid_q <= 1'b0;
       words_left <= '0;
-    end else if (pop) begin
+    end else if (start) begin
       sending <= 1'b1;
       header_valid_q <= 1'b1;
-      words_left <= row_words_t'(queue_head.words);
+      words_left <= row_words_t'(start_request.words);
     end else if (sending) begin
       if (header_valid_q && header_ready) header_valid_q <= 1'b0;
       if (read_issue) words_left <= words_left - row_words_t'(1);
@@ -113,19 +161,19 @@ module mk_reduce_rows
   // A row that no occurrence updated is reported failed and not written back, so its bytes stay
   // exactly as read, NaN payloads included.
   always_ff @(posedge clk) begin
-    if (pop) begin
-      current <= queue_head.destination;
+    if (start) begin
+      current <= start_request.destination;
       header_q <= '{
-          slot: queue_head.slot,
-          closing: queue_head.closing,
-          address: queue_head.address,
-          words: queue_head.words,
-          failed: failed[queue_head.destination] || !updated[queue_head.destination],
-          momentum_valid: 1'b0,
-          momentum_address: '0,
-          momentum: '0
+          slot: start_request.slot,
+          closing: start_request.closing,
+          address: start_request.address,
+          words: start_request.words,
+          failed: start_failed,
+          momentum_valid: done_ready && !done_skip,
+          momentum_address: done_ready ? done_request.momentum_address : '0,
+          momentum: done_ready ? done_momentum : '0
       };
-      next_word <= queue_head.base;
+      next_word <= start_request.base;
       last_groups <= group_mask_t'((2 * LANE_GROUPS)'(2) << last_group) - group_mask_t'(1);
     end else if (read_issue) begin
       next_word <= next_word + acc_word_t'(1);
@@ -141,5 +189,10 @@ module mk_reduce_rows
   assign read_groups = read_last ? last_groups : '1;
 
   assign busy = queue_valid || sending;
+
+  // the optimizer keeps the adagrad fields of a run
+  logic unused_request;
+  assign unused_request = ^{start_request.adagrad, start_request.park,
+      start_request.momentum_address};
 
 endmodule

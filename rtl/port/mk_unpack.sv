@@ -144,23 +144,33 @@ module mk_unpack
   assign blank = head.blank;
   assign zero_values = head.blank || head.error;
 
+  // A dropped position of an adagrad run is one step without lanes, like a marker that is not
+  // discarded. The momentum is a single fp32 element in lane 0.
+  logic drop;
+  logic single;
+  dim_t head_dim;
+
+  assign drop = head.blank && head.scatter.kind == ENTRY_RUN_GRADIENT;
+  assign single = skip || drop;
+  assign head_dim = head.scatter.kind == ENTRY_MOMENTUM ? dim_t'(1) : head.dim;
+
   always_comb begin
     case (format)
       FORMAT_FP32: begin
         step_elements = element_t'(16);
-        data_bytes = row_bytes_t'(head.dim) << 2;
+        data_bytes = row_bytes_t'(head_dim) << 2;
       end
       FORMAT_FP16, FORMAT_BF16: begin
         step_elements = element_t'(32);
-        data_bytes = row_bytes_t'(head.dim) << 1;
+        data_bytes = row_bytes_t'(head_dim) << 1;
       end
       FORMAT_INT8: begin
         step_elements = element_t'(64);
-        data_bytes = row_bytes_t'(head.dim);
+        data_bytes = row_bytes_t'(head_dim);
       end
       default: begin
         step_elements = element_t'(64);
-        data_bytes = (row_bytes_t'(head.dim) + 1'b1) >> 1;
+        data_bytes = (row_bytes_t'(head_dim) + 1'b1) >> 1;
       end
     endcase
   end
@@ -169,7 +179,7 @@ module mk_unpack
   assign unit_bytes = format == FORMAT_INT4 ? window_t'(BEAT_BYTES / 2) : window_t'(BEAT_BYTES);
   assign fresh = head.first && !beat_started;
   assign current_position = fresh ? window_t'(BEAT_BYTES) + window_t'(head.offset) : position;
-  assign current_remaining = fresh ? (skip ? row_bytes_t'(1) : data_bytes) : remaining;
+  assign current_remaining = fresh ? (single ? row_bytes_t'(1) : data_bytes) : remaining;
   assign current_element = fresh ? '0 : element;
   assign step_bytes = current_remaining < row_bytes_t'(unit_bytes) ?
       window_t'(current_remaining) : unit_bytes;
@@ -186,11 +196,11 @@ module mk_unpack
 
   assign next_position = emit ? current_position + unit_bytes : current_position;
   assign next_remaining = !emit ? current_remaining :
-      skip ? '0 : current_remaining - row_bytes_t'(step_bytes);
+      single ? '0 : current_remaining - row_bytes_t'(step_bytes);
   assign next_element = emit ? current_element + step_elements : current_element;
   assign following_bytes = next_remaining < row_bytes_t'(unit_bytes) ?
       window_t'(next_remaining) : unit_bytes;
-  assign beat_done = next_remaining == '0 || skip ||
+  assign beat_done = next_remaining == '0 || single ||
       (!blank && next_position + following_bytes > window_t'(2 * BEAT_BYTES));
   assign head_pop = head_valid && advance && beat_done;
 
@@ -224,8 +234,8 @@ module mk_unpack
   logic [3:0] group_count;
   logic [2*LANE_GROUPS-1:0] group_span;
 
-  assign lane_elements = element_t'(head.dim) - current_element < step_elements ?
-      element_t'(head.dim) - current_element : step_elements;
+  assign lane_elements = element_t'(head_dim) - current_element < step_elements ?
+      element_t'(head_dim) - current_element : step_elements;
   assign group_count = 4'((lane_elements + element_t'(GROUP_LANES - 1)) >> $clog2(GROUP_LANES));
   assign group_span = ((2 * LANE_GROUPS)'(1) << group_count) - 1'b1;
 
@@ -238,7 +248,7 @@ module mk_unpack
   assign lane_live = lane_span << current_element[5:0];
 
   always_comb begin
-    emitted.groups = skip ? '0 : LANE_GROUPS'(group_span << current_element[5:3]);
+    emitted.groups = single ? '0 : LANE_GROUPS'(group_span << current_element[5:3]);
     emitted.word = head.bag + acc_word_t'(current_element >> $clog2(LANES));
     emitted.bag = head.bag;
     emitted.slot = head.slot;

@@ -15,6 +15,7 @@ module mk_unpack_chk
     input lane_data_t step_value,
     input group_mask_t step_groups,
     input acc_word_t step_word,
+    input acc_word_t step_bag,
     input logic step_first_row,
     input logic step_row_end,
     input logic step_bag_end,
@@ -55,9 +56,11 @@ module mk_unpack_chk
       beat_valid && (beat_info.zero || beat_info.marker) |-> beat_first && beat_last);
 
   beat_row_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_info.bytes == row_bytes(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beat_info.bytes == (beat_info.scatter.kind == ENTRY_MOMENTUM ?
+      row_bytes_t'(4) : row_bytes(
       beat_dim, beat_info.format
-  ));
+  )));
 
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !beat_ready);
@@ -95,8 +98,19 @@ module mk_unpack_chk
 
   step_groups_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid |-> (step_discard ? step_groups == '0 : step_groups != '0) &&
+      step_valid |-> (step_discard ? step_groups == '0 :
+      step_groups != '0 || step_scatter.kind == ENTRY_RUN_GRADIENT) &&
       ((step_groups + (step_groups & (~step_groups + 1'b1))) & step_groups) == '0);
+
+  // adagrad entries: the momentum is lane 0 alone, a dropped position one step without lanes
+  momentum_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && step_scatter.kind == ENTRY_MOMENTUM && !step_discard |->
+      step_groups == group_mask_t'(1) && step_word == step_bag && step_row_end);
+
+  dropped_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && step_scatter.kind == ENTRY_RUN_GRADIENT && step_groups == '0 |-> step_row_end);
 
   bag_end_closes_row :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid && step_bag_end |-> step_row_end);
@@ -118,6 +132,7 @@ bind mk_unpack mk_unpack_chk u_mk_unpack_chk (
     .step_value(step.value),
     .step_groups(step.groups),
     .step_word(step.word),
+    .step_bag(step.bag),
     .step_first_row(step.first_row),
     .step_row_end(step.row_end),
     .step_bag_end(step.bag_end),
