@@ -24,6 +24,12 @@ module mk_reduce_chk
     input logic                step_error,
     input group_mask_t         step_write_groups,
 
+    // optimizer steps, which take the lanes ahead of unpack steps
+    input logic                opt_accept,
+    input logic                opt_square,
+    input acc_word_t           issue_word,
+    input group_mask_t         issue_groups,
+
     // accumulator tiles
     input logic      [LANE_GROUPS-1:0] tile_read_enable,
     input acc_word_t                   tile_read_address [LANE_GROUPS],
@@ -113,9 +119,18 @@ module mk_reduce_chk
   logic overlap;
   logic drain_overlap;
 
+  logic step_adagrad;
+  logic issue;
+
   assign step_scatter_kind = step_scatter.kind != ENTRY_GATHER;
   assign step_update = step_scatter.kind == ENTRY_OPEN || step_scatter.kind == ENTRY_JOIN;
+  assign step_adagrad = step_scatter.kind == ENTRY_MOMENTUM ||
+      step_scatter.kind == ENTRY_PARK || step_scatter.kind == ENTRY_RUN_GRADIENT;
   assign accept = step_valid && step_ready;
+  assign issue = accept || opt_accept;
+
+  one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && opt_accept));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,12 +139,12 @@ module mk_reduce_chk
       flight_valid <= {
         flight_valid[WRITE_STAGE] && flight_scatter[WRITE_STAGE],
         flight_valid[WRITE_STAGE-1:1],
-        accept
+        issue
       };
     end
-    flight_scatter[1] <= step_scatter_kind;
-    flight_word[1] <= step_word;
-    flight_groups[1] <= step_write_groups;
+    flight_scatter[1] <= step_scatter_kind || opt_accept;
+    flight_word[1] <= issue_word;
+    flight_groups[1] <= issue_groups;
     for (int unsigned position = 2; position <= SCATTER_WRITE_STAGE; position++) begin
       flight_scatter[position] <= flight_scatter[position-1];
       flight_word[position] <= flight_word[position-1];
@@ -141,8 +156,8 @@ module mk_reduce_chk
     overlap = 1'b0;
     drain_overlap = 1'b0;
     for (int unsigned position = 1; position <= SCATTER_WRITE_STAGE; position++) begin
-      if (flight_valid[position] && flight_word[position] == step_word &&
-          (flight_groups[position] & step_write_groups) != '0) begin
+      if (flight_valid[position] && flight_word[position] == issue_word &&
+          (flight_groups[position] & issue_groups) != '0) begin
         overlap = 1'b1;
       end
       if (flight_valid[position] && flight_word[position] == read_address &&
@@ -159,7 +174,7 @@ module mk_reduce_chk
   assert property (@(posedge clk) disable iff (!rst_n) drain_read && read_row |-> !drain_overlap);
 
   step_over_write_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) !(step_valid && step_ready && overlap));
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && overlap));
 
   step_stable :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid && !step_ready |=>
@@ -337,11 +352,12 @@ module mk_reduce_chk
   // gradient tiles are enabled only by the steps that use them
   gradient_write_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gradient_write_enable != '0 |-> accept && step_scatter.kind == ENTRY_GRADIENT);
+      gradient_write_enable != '0 |-> accept &&
+      (step_scatter.kind == ENTRY_GRADIENT || step_scatter.kind == ENTRY_PARK));
 
   gradient_read_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gradient_read_enable != '0 |-> accept && step_update);
+      gradient_read_enable != '0 |-> (accept && step_update) || (opt_accept && !opt_square));
 
   gradient_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -372,7 +388,7 @@ module mk_reduce_chk
 
   // Destinations between their close and the read of their last word. Reads of row words come
   // in close order, so a queue of destinations pairs each last read with its close.
-  localparam int unsigned CLOSE_TRACK_DEPTH = 16;
+  localparam int unsigned CLOSE_TRACK_DEPTH = 32;
   localparam int unsigned CLOSE_TRACK_WIDTH = $clog2(CLOSE_TRACK_DEPTH);
 
   logic [DESTINATIONS-1:0] draining;
@@ -420,7 +436,7 @@ module mk_reduce_chk
 
   step_of_draining :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && step_update |-> !draining[step_scatter.destination]);
+      accept && (step_update || step_adagrad) |-> !draining[step_scatter.destination]);
 
   // row words against their headers
   logic [4:0] row_queue[WORD_QUEUE_DEPTH];
@@ -482,7 +498,8 @@ module mk_reduce_chk
   logic [OCCURRENCE_WIDTH:0] occurrence_count;
   logic occurrence_accept;
 
-  assign occurrence_accept = accept && step_update && step_row_end;
+  assign occurrence_accept = accept && step_row_end &&
+      (step_update || step_scatter.kind == ENTRY_RUN_GRADIENT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -524,6 +541,10 @@ module mk_reduce_chk
       occurrence_valid
   ));
 
+  // an adagrad run writes its momentum only when it ran the optimizer
+  row_momentum :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row.momentum_valid |-> !row.failed);
+
   flag_once :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(rows_flagged) <= 1);
 
@@ -550,6 +571,10 @@ bind mk_reduce mk_reduce_chk #(
     .step_scatter(step.scatter),
     .step_error(step.error),
     .step_write_groups(step_groups),
+    .opt_accept(opt_accept),
+    .opt_square(opt_square),
+    .issue_word(issue_word),
+    .issue_groups(issue_groups),
     .tile_read_enable(tile_read_enable),
     .tile_read_address(tile_read_address),
     .tile_write_enable(tile_write_enable),

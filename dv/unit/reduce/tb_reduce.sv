@@ -981,7 +981,10 @@ module tb_reduce;
                 closing: closing_t'(item_second[item]),
                 base: acc_word_t'(item_destination[item] * scatter_words_now),
                 words: 5'(scatter_words_now),
-                address: address_t'(item_third[item])
+                address: address_t'(item_third[item]),
+                adagrad: 1'b0,
+                park: '0,
+                momentum_address: '0
             };
           end
         end else if ($urandom_range(99) >= item_gap_percent) begin
