@@ -398,7 +398,7 @@ module mk_reduce
         .take_max(take_max),
         .gradient_operand(step_update),
         .addend_value(step_open),
-        .keep_value(step_open && occurrence_failed),
+        .keep_value(!opt_valid && step_open && occurrence_failed),
         .gradient_write_enable(gradient_write_enable[group]),
         .gradient_write_address(step_park ? gradient_address :
                                 step.word[GRADIENT_WORD_WIDTH-1:0]),

@@ -110,8 +110,8 @@ module mk_reduce_group
     // optimizer steps: a square step computes fma(G, G, q), an apply step fma(-k, G, row)
     always_comb begin
       factor[lane] = square_q ? read_data[lane] : multiplier;
-      if (keep_value_q) multiplicand[lane] = {value_q[lane][31], 31'd0};
-      else if (square_q || apply_q) multiplicand[lane] = read_data[lane];
+      if (square_q || apply_q) multiplicand[lane] = read_data[lane];
+      else if (keep_value_q) multiplicand[lane] = {value_q[lane][31], 31'd0};
       else if (gradient_operand_q) multiplicand[lane] = gradient[lane];
       else multiplicand[lane] = value_q[lane];
       if (square_q) addend[lane] = lane_sum[lane];
