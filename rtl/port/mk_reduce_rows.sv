@@ -108,7 +108,7 @@ module mk_reduce_rows
   // belongs to an aborted job, and even then it passes through in order to free its parking slot.
   logic head_adagrad;
 
-  assign head_adagrad = queue_valid && queue_head.adagrad;
+  assign head_adagrad = queue_valid && jobs.job[queue_head.slot].adagrad;
   assign intake_valid = head_adagrad;
   assign intake_request = queue_head;
   assign intake_skip = failed[queue_head.destination] || !updated[queue_head.destination] ||
@@ -131,7 +131,7 @@ module mk_reduce_rows
   logic start_failed;
   close_request_t start_request;
 
-  assign plain_start = !sending && queue_valid && !queue_head.adagrad && !done_valid;
+  assign plain_start = !sending && queue_valid && !head_adagrad && !done_valid;
   assign done_ready = !sending && done_valid;
   assign start = plain_start || done_ready;
   assign start_request = done_ready ? done_request : queue_head;

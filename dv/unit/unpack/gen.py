@@ -16,6 +16,7 @@ BEAT_BYTES = 64
 CANONICAL_NAN = 0x7FC00000
 FP32, FP16, BF16, INT8, INT4 = range(5)
 ENTRY_GATHER, ENTRY_GRADIENT, ENTRY_OPEN, ENTRY_JOIN = range(4)
+ENTRY_MOMENTUM, ENTRY_PARK, ENTRY_RUN_GRADIENT = range(4, 7)
 DIMS = [8, 9, 12, 15, 16, 17, 24, 31, 32, 33, 47, 63, 64, 65, 96, 100, 127, 128, 129, 200,
         255, 256, 257, 384, 511, 512, 513, 640, 777, 1000, 1023, 1024]
 FP32_SPECIALS = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001,
@@ -278,19 +279,33 @@ def main():
                 row["discard"] = row["zero"] = 1
             elif kind < 0.29:
                 row["discard"] = row["error"] = 1
-            # scatter tags ride on the rows unchanged, joins only on rows without beats
+            # Scatter tags ride on the rows unchanged, joins and dropped positions only on rows
+            # without beats. A momentum entry is one fp32 element whatever the table.
             tag = tags.random()
             scatter = [ENTRY_GATHER, tags.randrange(64), tags.randrange(64)]
             if fmt in (FP32, FP16, BF16) and not row["marker"]:
-                if row["zero"] and tag < 0.6:
+                if row["zero"] and tag < 0.4:
                     scatter[0] = ENTRY_JOIN
-                elif not row["zero"] and tag < 0.2:
+                elif row["zero"] and tag < 0.8:
+                    scatter[0] = ENTRY_RUN_GRADIENT
+                elif not row["zero"] and tag < 0.15:
                     scatter[0] = ENTRY_GRADIENT
-                elif not row["zero"] and tag < 0.4:
+                elif not row["zero"] and tag < 0.3:
                     scatter[0] = ENTRY_OPEN
+                elif not row["zero"] and tag < 0.45:
+                    scatter[0] = ENTRY_PARK
+                elif not row["zero"] and tag < 0.6:
+                    scatter[0] = ENTRY_RUN_GRADIENT
+            if not row["marker"] and not row["zero"] and tag > 0.9:
+                scatter[0] = ENTRY_MOMENTUM
             scatter_fields = " ".join(str(field) for field in scatter)
-            data, values = rows.row(dim, fmt)
-            size = row_bytes(dim, fmt)
+            momentum = scatter[0] == ENTRY_MOMENTUM
+            drop = scatter[0] == ENTRY_RUN_GRADIENT and row["zero"]
+            if momentum:
+                fmt = FP32
+            row_dim = 1 if momentum else dim
+            data, values = rows.row(row_dim, fmt)
+            size = row_bytes(row_dim, fmt)
             beats = (row["offset"] + size + BEAT_BYTES - 1) // BEAT_BYTES
             if row["zero"] or row["marker"]:
                 beats = 1
@@ -305,12 +320,12 @@ def main():
             # a step leaves with the beat that holds its last byte, so a full-rate stream takes
             # one cycle a beat, or one a step where a beat completes several
             per_beat = [0] * beats
-            if row["marker"] or row["discard"]:
+            if row["marker"] or row["discard"] or drop:
                 per_beat[-1] = 1
             else:
                 unit = 32 if fmt == INT4 else 64
-                size_data = data_bytes(dim, fmt)
-                count = (dim + step_elements(fmt) - 1) // step_elements(fmt)
+                size_data = data_bytes(row_dim, fmt)
+                count = (row_dim + step_elements(fmt) - 1) // step_elements(fmt)
                 for k in range(count):
                     end = row["offset"] + min((k + 1) * unit, size_data) - 1
                     per_beat[0 if row["zero"] else end // BEAT_BYTES] += 1
@@ -322,11 +337,11 @@ def main():
                     row["zero"], row["marker"], row["discard"], row["error"], per_beat[b],
                     hex_bits(tail, 64), hex_bits(word, 512), scatter_fields))
                 beat_count += 1
-            if row["marker"] or row["discard"]:
+            if row["marker"] or row["discard"] or drop:
                 steps = [dict(word=row["bag"], groups=0, mask=0, values=0, row_end=1,
-                              bag_end=row["last_row"], discard=1)]
+                              bag_end=row["last_row"], discard=int(not drop or row["discard"]))]
             else:
-                steps = steps_of_row(dim, fmt, row, values, row["zero"] or row["error"])
+                steps = steps_of_row(row_dim, fmt, row, values, row["zero"] or row["error"])
             for step in steps:
                 lines.append("S {} {} {} {} {} {} {} {} {} {} {} {} {}".format(
                     step["word"], hex_bits(step["groups"], 8), slot, row["bag"],
