@@ -19,6 +19,7 @@ rtl/lib/mk_ram_1rw_bank_chk.sv
 rtl/lib/mk_fifo_chk.sv
 rtl/port/mk_port_chk.sv
 rtl/port/mk_reduce_chk.sv
+rtl/port/mk_optimizer_chk.sv
 rtl/port/mk_rob_chk.sv
 rtl/port/mk_rob_tracker_chk.sv
 rtl/port/mk_rob_lookup_chk.sv

@@ -108,7 +108,7 @@ module mk_reduce_rows
   // belongs to an aborted job, and even then it passes through in order to free its parking slot.
   logic head_adagrad;
 
-  assign head_adagrad = queue_valid && jobs.job[queue_head.slot].adagrad;
+  assign head_adagrad = queue_valid && queue_head.adagrad;
   assign intake_valid = head_adagrad;
   assign intake_request = queue_head;
   assign intake_skip = failed[queue_head.destination] || !updated[queue_head.destination] ||

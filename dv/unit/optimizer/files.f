@@ -37,3 +37,4 @@ rtl/port/mk_reduce_rows.sv
 rtl/port/mk_optimizer.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_chk.sv
+rtl/port/mk_optimizer_chk.sv
