@@ -207,7 +207,7 @@ module mk_optimizer
   end
 
   // older run first
-  assign square_pick = square_ready[fold_pointer[0]] ? fold_pointer[0] : !fold_pointer[0];
+  assign square_pick  = square_ready[fold_pointer[0]] ? fold_pointer[0] : !fold_pointer[0];
   assign square_valid = square_ready[square_pick];
 
   // fold and scalar
@@ -227,8 +227,9 @@ module mk_optimizer
   slot_t result_slot;
 
   assign fold_set = fold_pointer[0];
-  assign fold_groups = request[fold_run].words > word_count_t'(1) ? '1 :
-      shape_groups(jobs.job[request[fold_run].slot].table_desc.dim[5:0], '0, word_count_t'(1));
+  assign fold_groups = request[fold_run].words > word_count_t'(1) ? '1 : shape_groups(
+      jobs.job[request[fold_run].slot].table_desc.dim[5:0], '0, word_count_t'(1)
+  );
   assign fold_valid = fold_pointer != alloc_pointer && !skip[fold_run] &&
       square_done[fold_set] && !set_unwritten[fold_set];
   assign fold_take = fold_valid && fold_ready;
@@ -391,7 +392,7 @@ module mk_optimizer
     end
     if (scalar_valid) begin
       momentum[scalar_tag] <= scalar_next;
-      factor[scalar_tag] <= scalar_step;
+      factor[scalar_tag]   <= scalar_step;
     end
   end
 

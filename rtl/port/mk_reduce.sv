@@ -76,6 +76,14 @@ module mk_reduce
   assign step_open = step.scatter.kind == ENTRY_OPEN;
   assign step_join = step.scatter.kind == ENTRY_JOIN;
   assign step_update = step_open || step_join;
+  assign gradient_address = step.scatter.gradient + gradient_word_t'(step.word - step.bag);
+  assign table_format = jobs.job[step.slot].table_desc.format;
+
+  // An occurrence fails on its own read error, on its destination's opening read or on its
+  // bag's gradient load. A failed join still runs through the lanes but writes nothing, which
+  // keeps the failure lookups off the ready path.
+  assign occurrence_failed = gradient_failed[step.scatter.gradient] ||
+      (step_open && step.error) || (step_join && destination_failed);
 
   // adagrad step decode; a dropped position comes as one step without lanes
   logic step_momentum;
@@ -93,14 +101,8 @@ module mk_reduce
   assign run_contributes = step_run && !step.error && step_data_groups != '0;
   assign run_flag = step_run && step.row_end && !step_discard && step.groups != '0 &&
       (step.error || destination_failed) && jobs.job[step.slot].range_rule == RANGE_ZERO;
-  assign gradient_address = step.scatter.gradient + gradient_word_t'(step.word - step.bag);
-  assign table_format = jobs.job[step.slot].table_desc.format;
 
-  // An occurrence fails on its own read error, on its destination's opening read or on its
-  // bag's gradient load. A failed join still runs through the lanes but writes nothing, which
-  // keeps the failure lookups off the ready path.
-  assign occurrence_failed = gradient_failed[step.scatter.gradient] ||
-      (step_open && step.error) || (step_join && destination_failed);
+  // lanes and reads of the step
   assign step_data_groups = step_discard ? '0 : step.groups;
   assign step_groups = step_gradient_load || step_momentum || step_park ? '0 :
       step_run && step.error ? '0 : step_data_groups;
@@ -126,9 +128,9 @@ module mk_reduce
   group_mask_t issue_groups;
   row_format_e opt_format;
 
-  assign issue_word = opt_valid ? opt_word : step.word;
+  assign issue_word   = opt_valid ? opt_word : step.word;
   assign issue_groups = opt_valid ? opt_groups : step_groups;
-  assign opt_format = jobs.job[opt_slot].table_desc.format;
+  assign opt_format   = jobs.job[opt_slot].table_desc.format;
 
   // step pipeline, one stage per cycle from the tile read to the write
   logic [SCATTER_WRITE_STAGE:1] stage_valid;
@@ -400,8 +402,7 @@ module mk_reduce
         .addend_value(step_open),
         .keep_value(!opt_valid && step_open && occurrence_failed),
         .gradient_write_enable(gradient_write_enable[group]),
-        .gradient_write_address(step_park ? gradient_address :
-                                step.word[GRADIENT_WORD_WIDTH-1:0]),
+        .gradient_write_address(step_park ? gradient_address : step.word[GRADIENT_WORD_WIDTH-1:0]),
         .gradient_read_enable(gradient_read_enable[group]),
         .gradient_read_address(opt_valid ? opt_gradient : gradient_address),
         .result_load(result_load[group]),

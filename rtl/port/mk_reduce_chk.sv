@@ -25,10 +25,10 @@ module mk_reduce_chk
     input group_mask_t         step_write_groups,
 
     // optimizer steps, which take the lanes ahead of unpack steps
-    input logic                opt_accept,
-    input logic                opt_square,
-    input acc_word_t           issue_word,
-    input group_mask_t         issue_groups,
+    input logic        opt_accept,
+    input logic        opt_square,
+    input acc_word_t   issue_word,
+    input group_mask_t issue_groups,
 
     // accumulator tiles
     input logic      [LANE_GROUPS-1:0] tile_read_enable,

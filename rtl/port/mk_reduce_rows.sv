@@ -7,16 +7,16 @@ module mk_reduce_rows
     mk_job_if.unit jobs,
 
     // destination state seen by steps
-    input  destination_t step_destination,
-    input  logic         open_valid,
-    input  logic         open_failed,
-    input  logic         update_valid,
-    input  logic         fail_valid,
-    input  logic         momentum_valid,
-    input  logic  [31:0] momentum_value,
-    output logic         step_failed,
-    output logic         step_updated,
-    output logic         step_hold,
+    input  destination_t        step_destination,
+    input  logic                open_valid,
+    input  logic                open_failed,
+    input  logic                update_valid,
+    input  logic                fail_valid,
+    input  logic                momentum_valid,
+    input  logic         [31:0] momentum_value,
+    output logic                step_failed,
+    output logic                step_updated,
+    output logic                step_hold,
 
     // adagrad runs through the optimizer
     output logic                  intake_valid,

@@ -319,7 +319,8 @@ module tb_optimizer;
     groups = '0;
     for (int lane = first_lane; lane < first_lane + elements; lane++) begin
       if (kind == ENTRY_MOMENTUM) lanes[lane] = item_value[item];
-      else if (item_count[item] != 0) lanes[lane] = values[item_first[item]+first_element+lane-first_lane];
+      else if (item_count[item] != 0)
+        lanes[lane] = values[item_first[item]+first_element+lane-first_lane];
       groups[lane/GROUP_LANES] = 1'b1;
     end
     if (kind == ENTRY_RUN_GRADIENT && item_flag[item] != 0) groups = '0;
@@ -418,7 +419,7 @@ module tb_optimizer;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
       if (phase_reset_cycle[phase] != 0 && phase_cycle == phase_reset_cycle[phase]) begin
         reset_design(RESET_CYCLES);
-        jobs.active = '0;
+        jobs.active  = '0;
         jobs.aborted = '0;
         $display("adagrad phase %0d: reset at cycle %0d", phase, cycle);
         return;
@@ -492,8 +493,7 @@ module tb_optimizer;
                        sampled_row.momentum_valid != (item_flag[close_item] == 0))) ||
             (sampled_row.momentum_valid &&
              sampled_row.momentum_address != address_t'(item_momentum_address[close_item]))) begin
-          $fatal(1, "row header %p for destination %0d", sampled_row,
-                 item_destination[close_item]);
+          $fatal(1, "row header %p for destination %0d", sampled_row, item_destination[close_item]);
         end
         if (known && sampled_row.momentum_valid && sampled_row.momentum !== item_value[close_item])
         begin
