@@ -198,6 +198,44 @@ uint32_t f32_div(uint32_t a, uint32_t b) {
                     kF32);
 }
 
+// The root of magnitude x 2^exponent is taken with the exponent made even and the magnitude widened
+// to about 2^100, so the integer root carries 50 bits and a sticky bit below the rounding position.
+uint32_t f32_sqrt(uint32_t a) {
+  const Unpacked x = unpack(a, kF32);
+  if (x.nan) return kF32CanonicalNan;
+  if (x.zero) return a;
+  if (x.sign) return kF32CanonicalNan;
+  if (x.inf) return a;
+
+  u128 magnitude = x.mantissa;
+  int exponent = x.exponent;
+  const int shift = 100 - msb_index(magnitude);
+  magnitude <<= shift;
+  exponent -= shift;
+  if (exponent & 1) {
+    magnitude <<= 1;
+    exponent--;
+  }
+
+  u128 root = 0;
+  u128 remainder = magnitude;
+  u128 bit = static_cast<u128>(1) << 126;
+  while (bit > remainder) bit >>= 2;
+  while (bit != 0) {
+    if (remainder >= root + bit) {
+      remainder -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  const bool sticky = remainder != 0;
+  return round_pack(false, (root << 1) | (sticky ? 1 : 0), exponent / 2 - 1, kF32);
+}
+
+uint32_t f32_add(uint32_t a, uint32_t b) { return f32_fma(a, kF32One, b); }
+
 uint32_t f32_maximum(uint32_t a, uint32_t b) {
   if (f32_is_nan(a) || f32_is_nan(b)) return kF32CanonicalNan;
   if (a == b) return a;
@@ -245,6 +283,10 @@ extern "C" {
 uint32_t mk_f32_fma(uint32_t a, uint32_t b, uint32_t c) { return mk::f32_fma(a, b, c); }
 
 uint32_t mk_f32_div(uint32_t a, uint32_t b) { return mk::f32_div(a, b); }
+
+uint32_t mk_f32_sqrt(uint32_t a) { return mk::f32_sqrt(a); }
+
+uint32_t mk_f32_add(uint32_t a, uint32_t b) { return mk::f32_add(a, b); }
 
 uint32_t mk_f32_maximum(uint32_t a, uint32_t b) { return mk::f32_maximum(a, b); }
 

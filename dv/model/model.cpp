@@ -15,7 +15,9 @@ constexpr uint64_t kAddressLimit = 1ull << 48;
 constexpr uint64_t kMaxBagIndices = 1ull << 24;
 constexpr uint64_t kControlBeatBytes = 32;
 constexpr uint64_t kRowBeatBytes = 64;
-constexpr uint32_t kControlReservedMask = 0xFF00FC00u;
+constexpr uint32_t kControlReservedMask = 0xFE00FC00u;
+constexpr uint32_t kLanes = 64;
+constexpr uint32_t kF32SignBit = 0x80000000u;
 
 uint32_t load32(const uint8_t* bytes) {
   return bytes[0] | (bytes[1] << 8) | (bytes[2] << 16) | (static_cast<uint32_t>(bytes[3]) << 24);
@@ -124,6 +126,9 @@ std::array<uint8_t, 64> JobDescriptor::encode() const {
   store64(&bytes[0x20], output_base);
   store32(&bytes[0x28], output_stride);
   store32(&bytes[0x2C], tag);
+  store32(&bytes[0x30], positions);
+  store32(&bytes[0x34], lr);
+  store32(&bytes[0x38], eps);
   return bytes;
 }
 
@@ -175,6 +180,7 @@ JobPrediction JobPrediction::or_aborted() const {
   a.log_required.clear();
   for (LogBound& bound : a.log_bounded) bound.min = 0;
   a.scatter.any_prefix = true;
+  a.adagrad.any_prefix = true;
   return a;
 }
 
@@ -211,6 +217,15 @@ JobPrediction JobPrediction::aborted_before_start() const {
   s.rows_written_min = s.rows_written_max = 0;
   s.read_beats_min = s.read_beats_max = 0;
   s.entries[0] = s.entries[1] = 0;
+
+  // every row and momentum keeps its value before the job
+  AdagradPrediction& g = a.adagrad;
+  for (AdagradRow& row : g.rows) {
+    row.values.resize(1);
+    row.momenta.resize(1);
+  }
+  g.any_prefix = true;
+  g.row_writes = g.momentum_writes = 0;
   return a;
 }
 
@@ -246,8 +261,8 @@ std::string JobPrediction::check_record(const CompletionRecord& record) const {
   if (JobPrediction::is_abort_status(record.code()) || record.code() == kStatusInvalid) written_min = 0;
   if (record.code() == kStatusInvalid) written_max = 0;
 
-  // a scatter-add job reports every bag or none
-  if (scatter.active) {
+  // a scatter-add or Adagrad job reports every bag or none
+  if (scatter.active || adagrad.active) {
     const uint32_t code = record.code();
     const bool finished = code == kStatusOk || code == kStatusOkFlagged || code == kStatusWriteError;
     written_min = written_max = finished ? descriptor.bags : 0;
@@ -271,7 +286,7 @@ uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const
   if (d.table() >= 1024) causes |= kCauseTable;
   if (dim < 8 || dim > 1024) causes |= kCauseDim;
   if (format > kInt4) causes |= kCauseFormat;
-  if (d.scatter() && format > kBf16) causes |= kCauseFormat;
+  if ((d.scatter() || d.adagrad()) && format > kBf16) causes |= kCauseFormat;
 
   bool aligned = t.base() % 4 == 0 && t.pitch() % 4 == 0;
   if (format <= kInt4 && t.pitch() < row_bytes(format, dim)) aligned = false;
@@ -281,6 +296,7 @@ uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const
   if (d.output_format() <= kOutBf16 &&
       static_cast<uint64_t>(d.output_stride) < static_cast<uint64_t>(dim) * output_element_bytes(d.output_format()))
     aligned = false;
+  if (d.adagrad() && t.momentum_base() % 4 != 0) aligned = false;
   if (!aligned) causes |= kCauseAlign;
 
   const uint64_t high = ~(kAddressLimit - 1);
@@ -288,10 +304,15 @@ uint32_t Model::validate(const JobDescriptor& d, const TableDescriptor& t) const
   const unsigned __int128 table_end =
       static_cast<unsigned __int128>(t.base()) + static_cast<unsigned __int128>(t.rows()) * t.pitch();
   if (table_end >= kAddressLimit) addressable = false;
+  const unsigned __int128 momentum_end =
+      static_cast<unsigned __int128>(t.momentum_base()) + static_cast<unsigned __int128>(t.rows()) * 4;
+  if (d.adagrad() && momentum_end >= kAddressLimit) addressable = false;
   if (!addressable) causes |= kCauseAddress;
 
   if (d.output_format() > kOutBf16 || (d.control & kControlReservedMask) != 0) causes |= kCauseMode;
   if (d.scatter() && d.pooling() == kMax) causes |= kCauseMode;
+  if (d.adagrad() && d.pooling() != kSum && d.pooling() != kWeightedSum) causes |= kCauseMode;
+  if (d.operation() == kOperationInvalid) causes |= kCauseMode;
   return causes;
 }
 
@@ -349,6 +370,10 @@ JobPrediction Model::predict(uint32_t seq, const JobDescriptor& d) const {
     p.statuses = {kStatusInvalid};
     p.causes = causes;
     p.log_required.push_back({kLogInvalid, kSourceJobEngine, seq, causes});
+    return p;
+  }
+  if (d.adagrad()) {
+    predict_adagrad(p);
     return p;
   }
   if (d.bags == 0) {
@@ -529,6 +554,26 @@ uint32_t scatter_element(uint32_t table_format, uint32_t gradient_format, uint32
   return scatter_update(table_format, coefficient, widen(gradient, gradient_format), widen(value, table_format));
 }
 
+uint32_t adagrad_sum_of_squares(const uint32_t* g, uint32_t dim) {
+  std::array<uint32_t, kLanes> lane{};
+  for (uint32_t e = 0; e < dim; e++) lane[e % kLanes] = f32_fma(g[e], g[e], lane[e % kLanes]);
+  for (uint32_t half = kLanes / 2; half >= 1; half /= 2)
+    for (uint32_t l = 0; l < half; l++) lane[l] = f32_add(lane[l], lane[l + half]);
+  return lane[0];
+}
+
+uint32_t adagrad_momentum(uint32_t momentum, uint32_t sum_of_squares, uint32_t dim) {
+  return f32_add(momentum, f32_div(sum_of_squares, f32_from_u32(dim)));
+}
+
+uint32_t adagrad_step(uint32_t momentum, uint32_t lr, uint32_t eps) {
+  return f32_div(lr, f32_add(f32_sqrt(momentum), eps));
+}
+
+uint32_t adagrad_element(uint32_t table_format, uint32_t step, uint32_t g, uint32_t value) {
+  return scatter_update(table_format, step ^ kF32SignBit, g, value);
+}
+
 void OverlayMemory::read(uint64_t address, uint8_t* data, size_t size) const {
   memory_.read(address, data, size);
   if (rows_.empty() || size == 0) return;
@@ -595,6 +640,15 @@ std::string JobPrediction::check_table(const MemoryView& memory, uint32_t status
 }
 
 void Model::apply(const JobPrediction& prediction) {
+  const AdagradPrediction& g = prediction.adagrad;
+  if (g.active && !g.any_prefix)
+    for (const AdagradRow& row : g.rows) {
+      if (row.write_error) continue;
+      std::vector<uint8_t> momentum(4);
+      store32(momentum.data(), row.momenta.back());
+      memory_.put(row.address, row.values.back());
+      memory_.put(row.momentum_address, momentum);
+    }
   const ScatterPrediction& s = prediction.scatter;
   if (!s.active || s.any_prefix) return;
   for (const ScatterRow& row : s.rows)
@@ -782,6 +836,278 @@ void Model::predict_scatter(JobPrediction& p) const {
     return;
   }
 
+  p.flagged_min = p.flagged_max = flagged;
+  p.log_required = logs;
+  if (write_error) p.statuses = {kStatusWriteError};
+  else p.statuses = {flagged ? kStatusOkFlagged : kStatusOk};
+}
+
+bool AdagradRow::holds(const uint8_t* bytes, uint32_t momentum, size_t k) const {
+  const std::vector<uint8_t>& value = values.at(k);
+  return momenta.at(k) == momentum && std::memcmp(bytes, value.data(), value.size()) == 0;
+}
+
+int AdagradRow::prefix_of(const uint8_t* bytes, uint32_t momentum) const {
+  for (size_t k = 0; k < values.size(); k++)
+    if (holds(bytes, momentum, k)) return static_cast<int>(k);
+  return -1;
+}
+
+const AdagradRow* AdagradPrediction::row_at(uint64_t address) const {
+  auto it = by_address_.upper_bound(address);
+  if (it == by_address_.begin()) return nullptr;
+  --it;
+  const AdagradRow& row = rows[it->second];
+  return address < row.address + row_bytes ? &row : nullptr;
+}
+
+const AdagradRow* AdagradPrediction::row_of_momentum(uint64_t address) const {
+  auto it = by_momentum_.find(address & ~3ull);
+  return it == by_momentum_.end() ? nullptr : &rows[it->second];
+}
+
+const AdagradRow* AdagradPrediction::row_of_index(uint64_t index) const {
+  auto it = by_index_.find(index);
+  return it == by_index_.end() ? nullptr : &rows[it->second];
+}
+
+std::string JobPrediction::check_adagrad(const MemoryView& memory, uint32_t status,
+                                         const std::set<uint64_t>& skip) const {
+  const AdagradPrediction& g = adagrad;
+  if (!g.active) return "";
+  const bool finished =
+      !g.any_prefix && (status == kStatusOk || status == kStatusOkFlagged || status == kStatusWriteError);
+  const uint32_t format = g.table_format;
+  const uint32_t step = element_bytes(format);
+  std::vector<uint8_t> seen(g.row_bytes);
+  char buffer[320];
+  for (const AdagradRow& row : g.rows) {
+    if (row.write_error || skip.count(row.address)) continue;
+    memory.read(row.address, seen.data(), seen.size());
+    const uint32_t momentum = memory.read32(row.momentum_address);
+    const size_t steps = row.values.size() - 1;
+    if (finished ? row.holds(seen.data(), momentum, steps) : row.prefix_of(seen.data(), momentum) >= 0) continue;
+
+    // the prefixes that the row and the momentum hold on their own, and the first element off the final row
+    int row_prefix = -1;
+    int momentum_prefix = -1;
+    for (size_t k = 0; k <= steps; k++) {
+      if (row_prefix < 0 && std::memcmp(seen.data(), row.values[k].data(), seen.size()) == 0)
+        row_prefix = static_cast<int>(k);
+      if (momentum_prefix < 0 && row.momenta[k] == momentum) momentum_prefix = static_cast<int>(k);
+    }
+    const std::vector<uint8_t>& expected = row.values.back();
+    size_t e = 0;
+    while (e + 1 < seen.size() / step &&
+           load_element(&seen[e * step], format) == load_element(&expected[e * step], format))
+      e++;
+    snprintf(buffer, sizeof buffer,
+             "row %llu at 0x%llx %s of its %zu steps: the row holds prefix %d and the momentum 0x%08x prefix %d "
+             "(-1 is none); element %zu holds 0x%0*x, final value 0x%0*x, final momentum 0x%08x",
+             static_cast<unsigned long long>(row.index), static_cast<unsigned long long>(row.address),
+             finished ? "does not hold the last" : "holds no common prefix", steps, row_prefix, momentum,
+             momentum_prefix, e, static_cast<int>(2 * step), load_element(&seen[e * step], format),
+             static_cast<int>(2 * step), load_element(&expected[e * step], format), row.momenta.back());
+    return buffer;
+  }
+  return "";
+}
+
+void Model::predict_adagrad(JobPrediction& p) const {
+  const JobDescriptor& d = p.descriptor;
+  const TableDescriptor& t = p.table;
+  const uint32_t seq = p.seq;
+  const uint32_t dim = t.dim();
+  const uint32_t format = t.format();
+  const uint32_t size = row_bytes(format, dim);
+  const uint32_t index_bytes = d.index_bytes();
+  const uint32_t gradient_format = d.gradient_format();
+  const uint32_t gradient_size = dim * output_element_bytes(gradient_format);
+  const uint32_t row_step = element_bytes(format);
+  const uint32_t gradient_step = element_bytes(gradient_format);
+
+  AdagradPrediction& a = p.adagrad;
+  a.active = true;
+  a.table_format = format;
+  a.row_bytes = size;
+  a.gradient_bytes = gradient_size;
+
+  std::set<uint32_t> abort_causes;
+  std::vector<LogEntry> logs;
+  uint32_t flagged = 0;
+
+  // positions in order, out-of-range indices removed
+  struct Position {
+    uint64_t position = 0;
+    uint64_t index = 0;
+    uint64_t bag = 0;
+    uint32_t weight = kF32One;
+  };
+  std::vector<Position> kept;
+  const uint64_t address_mask = kAddressLimit - 1;
+  for (uint64_t position = 0; position < d.positions; position++) {
+    const uint64_t index_address = (d.index_base + position * index_bytes) & address_mask;
+    const uint64_t bag_address = (d.offset_base + position * index_bytes) & address_mask;
+    const uint64_t weight_address = (d.weight_base + position * 4) & address_mask;
+    if (read_fails(index_address, index_bytes, kControlBeatBytes) ||
+        read_fails(bag_address, index_bytes, kControlBeatBytes) ||
+        (d.pooling() == kWeightedSum && read_fails(weight_address, 4, kControlBeatBytes))) {
+      abort_causes.insert(kStatusArrayError);
+      a.stop_position = position;
+      break;
+    }
+    Position entry;
+    entry.position = position;
+    entry.index = index_bytes == 8 ? memory_.read64(index_address) : memory_.read32(index_address);
+    entry.bag = index_bytes == 8 ? memory_.read64(bag_address) : memory_.read32(bag_address);
+    if (d.pooling() == kWeightedSum) entry.weight = memory_.read32(weight_address);
+    p.rows++;
+    if (entry.index >= t.rows()) {
+      if (d.abort_rule()) abort_causes.insert(kStatusIndexError);
+      else flagged++;
+      logs.push_back({kLogIndexRange, kSourceStreamer, seq, entry.index});
+      continue;
+    }
+    kept.push_back(entry);
+  }
+
+  std::vector<uint32_t> sum(dim);
+  std::vector<uint32_t> widened(dim);
+  std::vector<uint8_t> gradient(gradient_size);
+  for (size_t first = 0; first < kept.size();) {
+    size_t end = first + 1;
+    while (end < kept.size() && kept[end].index == kept[first].index) end++;
+
+    AdagradRun run;
+    run.index = kept[first].index;
+    run.port = row_port(run.index);
+    run.first_position = kept[first].position;
+    run.last_position = kept[end - 1].position;
+    run.positions = static_cast<uint32_t>(end - first);
+    const uint32_t source = kSourcePort0 + run.port;
+
+    auto found = a.by_index_.find(run.index);
+    if (found == a.by_index_.end()) {
+      AdagradRow row;
+      row.index = run.index;
+      row.address = t.base() + run.index * t.pitch();
+      row.momentum_address = t.momentum_base() + run.index * 4;
+      row.port = run.port;
+      row.values.emplace_back(size);
+      memory_.read(row.address, row.values[0].data(), size);
+      row.momenta.push_back(memory_.read32(row.momentum_address));
+      found = a.by_index_.emplace(run.index, a.rows.size()).first;
+      a.by_address_[row.address] = a.rows.size();
+      a.by_momentum_[row.momentum_address] = a.rows.size();
+      a.rows.push_back(std::move(row));
+    }
+    AdagradRow& row = a.rows[found->second];
+    row.runs.push_back(a.runs.size());
+
+    // a failed row or momentum read fails the run, and every position of it is flagged once
+    run.row_read_error = read_fails(row.address, size, kRowBeatBytes);
+    run.momentum_read_error = read_fails(row.momentum_address, 4, kRowBeatBytes);
+    const bool failed = run.row_read_error || run.momentum_read_error;
+    if (run.row_read_error) logs.push_back({kLogRowRead, source, seq, row.address});
+    if (run.momentum_read_error) logs.push_back({kLogRowRead, source, seq, row.momentum_address});
+    p.row_beats += row_beat_count(row.address, size) + 1;
+
+    std::fill(sum.begin(), sum.end(), 0u);
+    for (size_t k = first; k < end; k++) {
+      const Position& position = kept[k];
+      bool dropped = false;
+      if (position.bag >= d.bags) {
+        dropped = true;
+      } else {
+        AdagradGradient g;
+        g.position = position.position;
+        g.bag = static_cast<uint32_t>(position.bag);
+        g.address = d.gradient_address(g.bag);
+        g.bytes = gradient_size;
+        g.port = run.port;
+        g.read_error = read_fails(g.address, gradient_size, kRowBeatBytes);
+        a.gradients.push_back(g);
+        p.row_beats += row_beat_count(g.address, gradient_size);
+        if (g.read_error) {
+          dropped = true;
+          logs.push_back({kLogRowRead, source, seq, g.address});
+        }
+      }
+      if (dropped || failed) {
+        if (d.abort_rule()) abort_causes.insert(position.bag >= d.bags && !failed ? kStatusIndexError : kStatusReadError);
+        else flagged++;
+        continue;
+      }
+      run.contributing++;
+      memory_.read(d.gradient_address(static_cast<uint32_t>(position.bag)), gradient.data(), gradient_size);
+      for (uint32_t e = 0; e < dim; e++)
+        sum[e] = f32_fma(position.weight, widen(load_element(&gradient[e * gradient_step], gradient_format),
+                                                gradient_format),
+                         sum[e]);
+    }
+
+    // a run with no contributing position runs no step and writes nothing
+    if (!failed && run.contributing) {
+      run.writes = true;
+      const std::vector<uint8_t>& before = row.values.back();
+      for (uint32_t e = 0; e < dim; e++) widened[e] = widen(load_element(&before[e * row_step], format), format);
+      run.sum_of_squares = adagrad_sum_of_squares(sum.data(), dim);
+      run.momentum = adagrad_momentum(row.momenta.back(), run.sum_of_squares, dim);
+      run.step = adagrad_step(run.momentum, d.lr, d.eps);
+      std::vector<uint8_t> after(size);
+      for (uint32_t e = 0; e < dim; e++)
+        store_element(&after[e * row_step], format, adagrad_element(format, run.step, sum[e], widened[e]));
+      row.values.push_back(std::move(after));
+      row.momenta.push_back(run.momentum);
+
+      run.row_write_error = write_fails(row.address, size);
+      run.momentum_write_error = write_fails(row.momentum_address, 4);
+      if (run.row_write_error) {
+        p.log_bounded.push_back({{kLogOutputWrite, source, seq, row.address}, 1, 1});
+        p.write_error_ranges.push_back({row.address, size});
+      }
+      if (run.momentum_write_error) {
+        p.log_bounded.push_back({{kLogOutputWrite, source, seq, row.momentum_address}, 1, 1});
+        p.write_error_ranges.push_back({row.momentum_address, 4});
+      }
+      row.write_error |= run.row_write_error || run.momentum_write_error;
+      a.row_writes++;
+      a.momentum_writes++;
+    }
+    a.runs.push_back(run);
+    first = end;
+  }
+
+  // a row with two failed writes in one job logs the same entry twice
+  std::map<std::pair<uint64_t, uint32_t>, size_t> bound_of;
+  std::vector<LogBound> bounds;
+  for (const LogBound& bound : p.log_bounded) {
+    auto key = std::make_pair(bound.entry.detail, bound.entry.source);
+    auto it = bound_of.find(key);
+    if (it == bound_of.end()) {
+      bound_of[key] = bounds.size();
+      bounds.push_back(bound);
+    } else {
+      bounds[it->second].min++;
+      bounds[it->second].max++;
+    }
+  }
+  p.log_bounded = bounds;
+  const bool write_error = !p.log_bounded.empty();
+  for (const LogBound& bound : p.log_bounded) p.log_optional_codes.insert(bound.entry.code);
+  p.log_possible = logs;
+
+  p.bags_written_min = p.bags_written_max = d.bags;
+  if (!abort_causes.empty()) {
+    p.statuses = abort_causes;
+    p.flagged_min = 0;
+    p.flagged_max = flagged;
+    for (const LogEntry& entry : logs) p.log_optional_codes.insert(entry.code);
+    if (abort_causes.count(kStatusArrayError)) p.log_optional_codes.insert(kLogArrayRead);
+    for (LogBound& bound : p.log_bounded) bound.min = 0;
+    a.any_prefix = true;
+    return;
+  }
   p.flagged_min = p.flagged_max = flagged;
   p.log_required = logs;
   if (write_error) p.statuses = {kStatusWriteError};

@@ -90,6 +90,11 @@ struct TableDescriptor {
   uint32_t dim() const { return (word[4] >> 16) & 0x7FF; }
   uint32_t format() const { return word[5] & 0x7; }
   bool cacheable() const { return (word[5] >> 8) & 1; }
+  uint64_t momentum_base() const { return word[6] | (static_cast<uint64_t>(word[7] & 0xFFFF) << 32); }
+  void set_momentum_base(uint64_t base) {
+    word[6] = static_cast<uint32_t>(base);
+    word[7] = static_cast<uint32_t>(base >> 32) & 0xFFFF;
+  }
 
   static TableDescriptor make(uint64_t base, uint64_t rows, uint32_t pitch, uint32_t dim, uint32_t format,
                               bool cacheable);
@@ -98,7 +103,11 @@ struct TableDescriptor {
 uint32_t row_bytes(uint32_t format, uint32_t dim);
 uint32_t output_element_bytes(uint32_t output_format);
 
-constexpr uint32_t kControlScatter = 1u << 23;
+constexpr uint32_t kOperationShift = 23;
+constexpr uint32_t kControlOperation = 3u << kOperationShift;
+constexpr uint32_t kControlScatter = 1u << kOperationShift;
+constexpr uint32_t kControlAdagrad = 2u << kOperationShift;
+enum Operation : uint32_t { kGather = 0, kScatterAdd = 1, kAdagrad = 2, kOperationInvalid = 3 };
 
 // port of a row in a scatter-add job
 uint32_t row_port(uint64_t index);
@@ -110,6 +119,13 @@ uint32_t scatter_update(uint32_t table_format, uint32_t coefficient, uint32_t gr
 uint32_t scatter_element(uint32_t table_format, uint32_t gradient_format, uint32_t coefficient, uint32_t gradient,
                          uint32_t value);
 
+// one Adagrad step of a row in fp32 bits: g holds the widened gradient sum G of dim elements, row the widened
+// row; returns the new momentum and writes the new row (still widened) and the scalars s and k
+uint32_t adagrad_sum_of_squares(const uint32_t* g, uint32_t dim);
+uint32_t adagrad_momentum(uint32_t momentum, uint32_t sum_of_squares, uint32_t dim);
+uint32_t adagrad_step(uint32_t momentum, uint32_t lr, uint32_t eps);
+uint32_t adagrad_element(uint32_t table_format, uint32_t step, uint32_t g, uint32_t value);
+
 struct JobDescriptor {
   uint32_t control = 0;
   uint32_t bags = 0;
@@ -119,6 +135,10 @@ struct JobDescriptor {
   uint64_t output_base = 0;
   uint32_t output_stride = 0;
   uint32_t tag = 0;
+  // Adagrad: positions, learning rate and eps (fp32 bits)
+  uint32_t positions = 0;
+  uint32_t lr = 0;
+  uint32_t eps = 0;
 
   uint32_t table() const { return control & 0x3FF; }
   uint32_t pooling() const { return (control >> 16) & 3; }
@@ -126,7 +146,9 @@ struct JobDescriptor {
   bool index64() const { return (control >> 20) & 1; }
   bool abort_rule() const { return (control >> 21) & 1; }
   bool irq() const { return (control >> 22) & 1; }
-  bool scatter() const { return (control & kControlScatter) != 0; }
+  uint32_t operation() const { return (control & kControlOperation) >> kOperationShift; }
+  bool scatter() const { return operation() == kScatterAdd; }
+  bool adagrad() const { return operation() == kAdagrad; }
   uint32_t index_bytes() const { return index64() ? 8 : 4; }
   uint32_t gradient_format() const { return output_format(); }
   uint64_t gradient_address(uint32_t bag) const { return output_base + static_cast<uint64_t>(bag) * output_stride; }
@@ -208,6 +230,78 @@ struct ScatterPrediction {
   std::map<uint64_t, size_t> by_address_;
 };
 
+// one Adagrad step of a row: a maximal group of consecutive in-range positions with the same index
+struct AdagradRun {
+  uint64_t index = 0;
+  uint32_t port = 0;
+  uint64_t first_position = 0;
+  uint64_t last_position = 0;
+  uint32_t positions = 0;
+  uint32_t contributing = 0;
+  bool row_read_error = false;
+  bool momentum_read_error = false;
+  // a run writes its row and momentum when it has a contributing position and both reads succeed
+  bool writes = false;
+  bool row_write_error = false;
+  bool momentum_write_error = false;
+  // the values after the step, fp32 bits of the scalars
+  uint32_t sum_of_squares = 0;
+  uint32_t momentum = 0;
+  uint32_t step = 0;
+};
+
+struct AdagradRow {
+  uint64_t index = 0;
+  uint64_t address = 0;
+  uint64_t momentum_address = 0;
+  uint32_t port = 0;
+  // runs of the row in position order, as indices into AdagradPrediction::runs
+  std::vector<size_t> runs;
+  // values[k] and momenta[k] hold the row and its momentum after its first k writing runs
+  std::vector<std::vector<uint8_t>> values;
+  std::vector<uint32_t> momenta;
+  bool write_error = false;
+
+  bool holds(const uint8_t* bytes, uint32_t momentum, size_t k) const;
+  // the smallest k whose row and momentum the pair holds, or -1
+  int prefix_of(const uint8_t* bytes, uint32_t momentum) const;
+};
+
+// a gradient vector read by one position
+struct AdagradGradient {
+  uint64_t position = 0;
+  uint32_t bag = 0;
+  uint64_t address = 0;
+  uint32_t bytes = 0;
+  uint32_t port = 0;
+  bool read_error = false;
+};
+
+struct AdagradPrediction {
+  bool active = false;
+  bool any_prefix = false;
+  uint32_t table_format = 0;
+  uint32_t row_bytes = 0;
+  uint32_t gradient_bytes = 0;
+  uint64_t stop_position = UINT64_MAX;
+  std::vector<AdagradRun> runs;
+  std::vector<AdagradRow> rows;
+  std::vector<AdagradGradient> gradients;
+  // row writes and momentum writes of a job that is not aborted
+  uint64_t row_writes = 0;
+  uint64_t momentum_writes = 0;
+
+  const AdagradRow* row_at(uint64_t address) const;
+  const AdagradRow* row_of_momentum(uint64_t address) const;
+  const AdagradRow* row_of_index(uint64_t index) const;
+
+ private:
+  friend class Model;
+  std::map<uint64_t, size_t> by_address_;
+  std::map<uint64_t, size_t> by_momentum_;
+  std::map<uint64_t, size_t> by_index_;
+};
+
 struct BagOutput {
   uint64_t address = 0;
   std::vector<uint8_t> bytes;
@@ -253,6 +347,7 @@ struct JobPrediction {
   std::vector<LogEntry> log_possible;
 
   ScatterPrediction scatter;
+  AdagradPrediction adagrad;
 
   // row traffic, for counter checks
   uint64_t rows = 0;
@@ -271,6 +366,9 @@ struct JobPrediction {
   // check the rows of a scatter-add job in memory once its record has the given status, leaving out the rows
   // at the given addresses, which a later job has changed
   std::string check_table(const MemoryView& memory, uint32_t status, const std::set<uint64_t>& skip = {}) const;
+  // check the rows and momenta of an Adagrad job once its record has the given status: the final pair of
+  // every row after a finished job, else for every row a row and momentum after one prefix of its runs
+  std::string check_adagrad(const MemoryView& memory, uint32_t status, const std::set<uint64_t>& skip = {}) const;
 };
 
 // rows left by predicted scatter-add jobs, read in place of the memory below them
@@ -309,6 +407,7 @@ class Model {
 
  private:
   void predict_scatter(JobPrediction& prediction) const;
+  void predict_adagrad(JobPrediction& prediction) const;
 
   OverlayMemory memory_;
   std::array<TableDescriptor, 1024> tables_{};
