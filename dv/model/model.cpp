@@ -571,7 +571,7 @@ uint32_t adagrad_step(uint32_t momentum, uint32_t lr, uint32_t eps) {
 }
 
 uint32_t adagrad_element(uint32_t table_format, uint32_t step, uint32_t g, uint32_t value) {
-  return scatter_update(table_format, step ^ kF32SignBit, g, value);
+  return scatter_update(table_format, step ^ kF32SignBit, g, widen(value, table_format));
 }
 
 void OverlayMemory::read(uint64_t address, uint8_t* data, size_t size) const {
@@ -972,7 +972,6 @@ void Model::predict_adagrad(JobPrediction& p) const {
   }
 
   std::vector<uint32_t> sum(dim);
-  std::vector<uint32_t> widened(dim);
   std::vector<uint8_t> gradient(gradient_size);
   for (size_t first = 0; first < kept.size();) {
     size_t end = first + 1;
@@ -1050,13 +1049,13 @@ void Model::predict_adagrad(JobPrediction& p) const {
     if (!failed && run.contributing) {
       run.writes = true;
       const std::vector<uint8_t>& before = row.values.back();
-      for (uint32_t e = 0; e < dim; e++) widened[e] = widen(load_element(&before[e * row_step], format), format);
       run.sum_of_squares = adagrad_sum_of_squares(sum.data(), dim);
       run.momentum = adagrad_momentum(row.momenta.back(), run.sum_of_squares, dim);
       run.step = adagrad_step(run.momentum, d.lr, d.eps);
       std::vector<uint8_t> after(size);
       for (uint32_t e = 0; e < dim; e++)
-        store_element(&after[e * row_step], format, adagrad_element(format, run.step, sum[e], widened[e]));
+        store_element(&after[e * row_step], format,
+                      adagrad_element(format, run.step, sum[e], load_element(&before[e * row_step], format)));
       row.values.push_back(std::move(after));
       row.momenta.push_back(run.momentum);
 

@@ -119,8 +119,8 @@ uint32_t scatter_update(uint32_t table_format, uint32_t coefficient, uint32_t gr
 uint32_t scatter_element(uint32_t table_format, uint32_t gradient_format, uint32_t coefficient, uint32_t gradient,
                          uint32_t value);
 
-// one Adagrad step of a row in fp32 bits: g holds the widened gradient sum G of dim elements, row the widened
-// row; returns the new momentum and writes the new row (still widened) and the scalars s and k
+// the steps of the Adagrad arithmetic on fp32 bits: s from the gradient sum G of dim elements, m' from m and s,
+// k from m', and a row element, in the table's own encoding, from k, its element of G and its old value
 uint32_t adagrad_sum_of_squares(const uint32_t* g, uint32_t dim);
 uint32_t adagrad_momentum(uint32_t momentum, uint32_t sum_of_squares, uint32_t dim);
 uint32_t adagrad_step(uint32_t momentum, uint32_t lr, uint32_t eps);
