@@ -1017,6 +1017,8 @@ void Model::predict_adagrad(JobPrediction& p) const {
       bool dropped = false;
       if (position.bag >= d.bags) {
         dropped = true;
+        if (d.abort_rule()) abort_causes.insert(kStatusIndexError);
+        logs.push_back({kLogBagRange, kSourceStreamer, seq, position.position});
       } else {
         AdagradGradient g;
         g.position = position.position;
@@ -1032,9 +1034,10 @@ void Model::predict_adagrad(JobPrediction& p) const {
           logs.push_back({kLogRowRead, source, seq, g.address});
         }
       }
+      // a position is flagged once, whatever the number of its causes
       if (dropped || failed) {
-        if (d.abort_rule()) abort_causes.insert(position.bag >= d.bags && !failed ? kStatusIndexError : kStatusReadError);
-        else flagged++;
+        if (!d.abort_rule()) flagged++;
+        else if (failed || position.bag < d.bags) abort_causes.insert(kStatusReadError);
         continue;
       }
       run.contributing++;

@@ -31,6 +31,7 @@ enum LogCode : uint32_t {
   kLogOutputWrite = 6,
   kLogJobAborted = 7,
   kLogQueueHalted = 8,
+  kLogBagRange = 9,
 };
 
 enum LogSource : uint32_t {

@@ -31,6 +31,7 @@ bool source_allowed(uint32_t code, uint32_t source) {
     case mk::kLogIndexRange:
     case mk::kLogOffset:
     case mk::kLogArrayRead:
+    case mk::kLogBagRange:
       return source == mk::kSourceStreamer;
     case mk::kLogRowRead:
       return source == mk::kSourcePort0 || source == mk::kSourcePort1;
