@@ -1448,6 +1448,208 @@ offset log entry, with the entry from the job posted behind. No case with the
 job's own entry reaches that wait, and a scatter-add job never has a running
 job behind it.
 
+Adagrad
+-------
+
+An Adagrad job is checked at the row managers while it runs and through the
+rows and momenta it leaves. For every row the job names, the model predicts
+the row and its momentum after each prefix of the row's runs in position
+order, and the environment compares both byte for byte once the record is in.
+The model's FP32 square root works on the exact integer square root of the
+significand, widened so that a sticky bit lies below the rounding position,
+and does not use the host's floating point. A momentum array is placed
+beside each table, apart from its rows, arrays and gradient vectors, and the
+table descriptor's words 6 and 7 name it.
+
+Checks
+~~~~~~
+
+An Adagrad job runs alone, so the row manager traffic between the start of
+the first such job whose completion address is not yet out and that address
+belongs to it. These checks add to those of the scatter-add section, which
+keep applying to gather and scatter-add jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Check
+   * - Reads
+     - Every read is one beat holding the momentum of a row of the port, the
+       beats of a row of the port (split at 4 KB), or the beats of the
+       gradient vector of a position whose row is on the port. A momentum or
+       row read fails when the bytes of each candidate row or momentum word
+       in its beats are under an outstanding write, and poison covers the
+       rest. Other reads are allowed only once the job has made all the reads
+       it needs, or when it may end in an abort, because a later job can
+       start before the completion address is out.
+   * - Write shape
+     - The strobes of a burst cover one run of bytes, which is either the 4
+       bytes of one momentum word in a burst of one beat, or one whole row or
+       its part on one side of a 4 KB boundary, in exactly the beats that hold
+       it. The row hashes to the manager's port and has a run that writes.
+   * - Write order
+     - For each row the writes come as first row part, second row part (rows
+       across 4 KB) and momentum, run after run, and a row is never written
+       more often than it has runs that write.
+   * - Write data
+     - Each row part and momentum word holds the model's value after the
+       row's next run, until a write of the row is answered with an error,
+       after which memory no longer holds what the next run reads.
+   * - Completion
+     - The completion address is issued with no row read or write
+       outstanding and no row whose momentum write, or a response, is
+       missing.
+   * - Abort
+     - No first burst of a row has ``awvalid`` rise after the cycle in which
+       a software abort of the job is taken. Aborts by the error rule are not
+       timed for Adagrad jobs.
+
+At the end of each phase every row and momentum of an Adagrad job must hold
+the values after the same prefix of the row's runs, the last one unless the
+job ended in an abort status, and rows or momenta with a write error response
+are not compared. A row that a later job of the phase changes again is
+checked through that job. A job that was not aborted must have read each
+run's momentum and row once and each gradient vector of a position on its
+port once, and must have written exactly the runs that have a contributing
+position and no failed read. ``COUNT_ROWS_WRITTEN`` must count one per run
+whose row and momentum writes all have their responses, and ``COUNT_BYTES``
+64 bytes for every R beat. Error log entries are exact, because every read
+and write of an Adagrad job happens once whatever the timing.
+
+Accuracy
+~~~~~~~~
+
+``dv/check/check_adagrad.py`` compares the model with SoftFloat, bit for bit,
+on generated vectors with zeros of both signs, subnormals, infinities, NaN and
+cancellation: the square root (about 20,000 vectors, with exact squares and
+their neighbours), the FP32 add and divider, ``m + s / D`` for dimensions 8
+to 1,024, ``k = lr / (sqrt(m') + eps)``, the apply step ``narrow(fma(-k, G,
+widen(x)))`` for every table format, and the lane sums and fold by halves
+(600 vectors of 8 to 1,024 elements with subnormal squares and sums near
+overflow).
+
+It also runs 144 generated jobs through the model, over every table format,
+gradient format and both pooling modes, with sorted and unsorted positions,
+runs of one row, out-of-range indices, bag numbers at and past ``BAGS``, read
+and write errors on rows, momenta and gradient vectors, tiny values and NaN.
+The runs, their contributing positions, the flagged count and the status are
+recomputed from the specification's rules. Each row and momentum is then
+checked against float64 with this bound. Every FP32 result lies within a
+relative 2^-24 and an absolute 2^-150 of the exact operation on its operands,
+a 16-bit table element within a relative 2^-11 and an absolute 2^-25 (FP16)
+or 2^-8 and 2^-134 (BF16) of its FP32 value. The check follows the
+specification's operations in order on float64 intervals, starting from the
+exact inputs. Each operation is applied to the interval ends (squares and
+products of intervals take the extreme products, the square root and the
+division by a positive *d* are monotonic), and the result is widened by the
+two terms above plus a relative 2^-50 for float64's own rounding. The model's
+element and momentum must lie in the resulting intervals, and a row's next
+run starts from the intervals of the last one. A run whose intervals reach
+the largest finite value of FP32 or of the table format, or whose *d* is not
+above zero, is not compared, and neither are later runs of its row. A NaN in
+a contributing gradient or in the momentum must give the canonical NaN
+momentum, and a NaN row element must stay NaN. Rows without a run that
+writes must be unchanged bit for bit, including NaN momenta.
+
+Tests
+~~~~~
+
+The tests are listed in ``dv/tb/tests_adagrad.txt``. Unless a test says
+otherwise it runs with the ``short`` profile. The review cases are those of
+the design review's Adagrad rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Test
+     - Covers
+     - Review case
+   * - ``adagrad_formats`` (``_long``, ``_shared``)
+     - Every table format with every gradient format, sum and weighted sum,
+       32- and 64-bit indices, specials in rows, weights and gradients.
+     -
+   * - ``adagrad_rsr`` (``_zero``)
+     - Positions (r, s, r) and (r, r, r, s, r, r) with r and s on different
+       ports, on FP32 and FP16 tables. The model must form three runs.
+     - AR1
+   * - ``adagrad_unsorted`` (``_zero``)
+     - 200 unsorted positions over six rows, at least 100 runs.
+     - AR1
+   * - ``adagrad_same_row`` (``_zero``)
+     - Every position of a job names one row: one run of 300 positions.
+     -
+   * - ``adagrad_wide_rows``
+     - FP32 rows of dimension 1,024 across 4 KB, with ``wready`` held low
+       for 700 of every 850 cycles.
+     - AR2
+   * - ``adagrad_abort_apply``
+     - A software abort in the cycle after the job's first row address.
+     - AR2
+   * - ``adagrad_abort_drain``
+     - Write responses 300 to 500 cycles late, and a software abort once six
+       momentum addresses are out and a momentum write awaits its response.
+     - AR2
+   * - ``adagrad_weighted_infinity``
+     - An infinite weight on a failed gradient read and on a bag number past
+       ``BAGS``. The model must predict no NaN.
+     - AR4
+   * - ``adagrad_all_dropped``
+     - A run whose every gradient read fails, with a signalling NaN momentum,
+       and a run whose every bag number is past ``BAGS``, with a quiet NaN
+       that is not canonical. Both momenta must be unchanged.
+     - AR4
+   * - ``adagrad_bag_range``
+     - Bag numbers at and past ``BAGS`` (up to 2^32 - 1 and 2^40) under both
+       rules, and a job with ``BAGS`` = 0.
+     - AR4
+   * - ``adagrad_invalid``
+     - A momentum base that is not a multiple of 4, a momentum array that
+       reaches 2^48 (and one that ends just below it, valid), mean, max, INT8
+       and INT4 tables, operation 3, and a job of zero positions.
+     - AR5
+   * - ``adagrad_range``
+     - Out-of-range indices inside runs under both rules, which must not
+       split them.
+     -
+   * - ``adagrad_read_errors`` (``_abort``)
+     - SLVERR on a row and DECERR on a momentum word in several runs, and a
+       gradient read error, under the zero and the abort rule.
+     -
+   * - ``adagrad_write_errors``
+     - SLVERR and DECERR on a row write and on a momentum write, under both
+       rules.
+     -
+   * - ``adagrad_reset``
+     - Two resets with writes in flight on AW, W and B, followed by an APB
+       access and by a doorbell in the first cycle after reset.
+     -
+   * - ``adagrad_mixed_jobs``
+     - Gather and scatter-add jobs before and after Adagrad jobs on one
+       cacheable table, posted together, with the cache on.
+     -
+   * - ``adagrad_random`` (``_long``, ``_fast``)
+     - Random jobs over four tables with read errors, out-of-range indices
+       and bag numbers past ``BAGS``.
+     -
+   * - ``perf_adagrad_fp16_d128``
+     - The throughput case: FP16 table of dimension 128, FP32 gradients, 100
+       bags of 40 unique random rows sorted by index, 200 to 264 cycles on
+       reads and write responses, cache off, shared bandwidth. Target: at
+       least 80% of cycles carry a read or write data beat on both ports.
+     - AR3
+   * - ``perf_adagrad_fp16_d128_separate``, ``perf_adagrad_zipf``,
+       ``perf_adagrad_fp32_d8``, ``perf_adagrad_bf16_d1024``,
+       ``perf_adagrad_one_row``
+     - Reported without a bound: separate read and write bandwidth, a Zipf
+       (s = 1.05) batch over a one-million-row FP32 table of dimension 64
+       (positions per run, beats per position, data cycles), FP32 rows of
+       dimension 8, BF16 rows of dimension 1,024, and 1,600 positions of one
+       row.
+     - AR3
+
 Formal proof
 ------------
 

@@ -523,7 +523,7 @@ void RowWriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const Row
   }
 
   awready = rng_.chance(knobs.ready_percent) && !hold_address;
-  wready = rng_.chance(knobs.ready_percent);
+  wready = rng_.chance(knobs.ready_percent) && !hold_data;
   if (bvalid && !b_fire) return;
   bvalid = false;
   if (!rng_.chance(knobs.valid_percent)) return;

@@ -289,6 +289,8 @@ class RowWriteSubordinate {
   void hold_wready() { wready = false; }
   // awready stays low while set
   bool hold_address = false;
+  // wready stays low while set
+  bool hold_data = false;
 
   // called at the address handshake, at each beat and once every beat is in (before memory is updated)
   std::function<void(RowWriteBurst&, uint64_t cycle)> on_address;

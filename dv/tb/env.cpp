@@ -869,8 +869,10 @@ void Env::check_log(const LogContents& log) {
                     bound.max));
     }
   }
+  // an Adagrad job also ends with INDEX_ERROR for a bag number past BAGS
   for (const auto& [seq, code] : cause_code)
-    if (!seen[{seq, code}]) fail(format("job %u: no error log entry with code %u for its status", seq, code));
+    if (!seen[{seq, code}] && !(code == mk::kLogIndexRange && seen[{seq, mk::kLogBagRange}]))
+      fail(format("job %u: no error log entry with code %u for its status", seq, code));
 }
 
 // a row read error comes from a port whose row manager answered a beat of the row or gradient with an error
@@ -880,6 +882,8 @@ void Env::check_row_error_source(const mk::LogEntry& entry) const {
   const mk::JobPrediction& p = *chosen->second;
   uint64_t bytes = mk::row_bytes(p.table.format(), p.table.dim());
   for (const mk::ScatterGradient& g : p.scatter.gradients)
+    if (g.address == entry.detail) bytes = g.bytes;
+  for (const mk::AdagradGradient& g : p.adagrad.gradients)
     if (g.address == entry.detail) bytes = g.bytes;
   const uint32_t port = entry.source - mk::kSourcePort0;
   const std::set<uint64_t>& failed = h.row[port].error_beat_numbers;
