@@ -1650,6 +1650,14 @@ the design review's Adagrad rows.
        row.
      - AR3
 
+The RTL does not run Adagrad jobs yet and completes their descriptors with
+status INVALID (cause bit 5), so every test of ``tests_adagrad.txt`` fails at
+its first record and is listed in ``dv/known_failures.txt``. The Adagrad
+checks of the environment have therefore run only on that outcome, and the
+throughput target has not been measured. ``check_adagrad`` passes: every
+SoftFloat vector matches, and 3,735 rows of the 144 jobs lie within the
+bound with none left out.
+
 Formal proof
 ------------
 

@@ -212,14 +212,15 @@ uint32_t Adagrad::submit(const AdagradSpec& spec) {
 }
 
 // Writes belong to the first scatter-add or Adagrad job whose completion address is not yet out,
-// because such a job runs alone.
+// because such a job runs alone, and reads only once every earlier completion address is out.
 Adagrad::Job* Adagrad::active(bool reading) {
   for (uint32_t seq = static_cast<uint32_t>(completions_); seq < env_.posted(); seq++) {
     const mk::JobPrediction& p = env_.prediction(seq);
     if (env_.is_scatter(seq) && p.scatter.active) return nullptr;
     auto it = jobs_.find(seq);
     if (it == jobs_.end() || !p.adagrad.active) continue;
-    if (reading && it->second.checked) return nullptr;
+    // reads of an earlier gather job may be in flight until its completion address
+    if (reading && (it->second.checked || seq != completions_)) return nullptr;
     return &it->second;
   }
   return nullptr;
@@ -313,14 +314,20 @@ void Adagrad::on_read(int port, const ReadBurst& burst) {
     }
   }
 
-  // a later job may read once this one has every read it needs, or once it is aborted
+  // a later job may read once this one has every read it needs, or once it may be aborted
   uint64_t runs[2] = {0, 0};
   uint64_t vectors[2] = {0, 0};
   for (const mk::AdagradRun& run : a.runs) runs[run.port]++;
   for (const mk::AdagradGradient& g : a.gradients) vectors[g.port]++;
   bool complete = true;
-  for (int p = 0; p < 2; p++)
+  bool started = false;
+  for (int p = 0; p < 2; p++) {
     complete &= job->reads[0][p] >= runs[p] && job->reads[1][p] >= runs[p] && job->reads[2][p] >= vectors[p];
+    started |= job->reads[0][p] || job->reads[1][p] || job->reads[2][p];
+  }
+
+  // a job that never started, as the block sees it, leaves the record check to report it
+  if (!started) return;
   bool may_abort = job->abort_cycle != UINT64_MAX;
   for (uint32_t status : env_.prediction(job->seq).statuses) may_abort |= mk::JobPrediction::is_abort_status(status);
   if (!complete && !may_abort)

@@ -245,12 +245,17 @@ void adagrad_abort(Env& env, bool drain) {
       else if (first_row_address == UINT64_MAX) first_row_address = cycle;
     });
   const uint32_t seq = adagrad.submit(spec);
+  // a job that ends early is caught by the abort's outcome
+  auto momentum_outstanding = [&] {
+    const uint64_t issued = adagrad.traffic[0].momentum_writes + adagrad.traffic[1].momentum_writes;
+    return momentum_addresses >= 6 && issued > adagrad.runs_written();
+  };
   if (drain)
-    env.h.run_until([&] { return momentum_addresses >= 6 && adagrad.traffic[0].momentum_writes + adagrad.traffic[1].momentum_writes >
-                                                              adagrad.runs_written(); },
-                    400000, "momentum writes outstanding");
+    env.h.run_until([&] { return momentum_outstanding() || env.record_count() > seq; }, 400000,
+                    "momentum writes outstanding");
   else
-    env.h.run_until([&] { return first_row_address != UINT64_MAX; }, 400000, "the first row write address");
+    env.h.run_until([&] { return first_row_address != UINT64_MAX || env.record_count() > seq; }, 400000,
+                    "the first row write address");
   const AbortResult result = abort_adagrad(env, adagrad, seq);
   printf("%s: abort in cycle %llu, first row address in cycle %llu, %u momentum addresses, %zu and %zu write bursts "
          "outstanding\n", name, (unsigned long long)result.cycle, (unsigned long long)first_row_address,
@@ -521,8 +526,9 @@ void test_adagrad_reset(Env& env) {
         data |= write.wants_data();
         response |= write.responses_pending() > 0;
       }
-      return address && data && response;
+      return (address && data && response) || env.record_count() > 0;
     }, 400000, "row and momentum writes in flight on AW, W and B");
+    if (env.record_count() > 0) fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
     env.h.assert_reset();
     env.h.run(6);
     adagrad.reset();
