@@ -509,14 +509,16 @@ void Adagrad::check(const char* name) {
         for (const mk::ScatterRow& row : p.scatter.rows)
           if (!row.updates.empty() || row.write_error) skip.insert(row.address);
     }
-    check_job(job, skip, name);
+    check_job(job, env_.record(seq).code(), skip, name);
   }
 }
 
-void Adagrad::check_job(Job& job, const std::set<uint64_t>& skip, const char* name) {
+void Adagrad::check_job(uint32_t seq, uint32_t status, const char* name) {
+  check_job(jobs_.at(seq), status, {}, name);
+}
+
+void Adagrad::check_job(Job& job, uint32_t status, const std::set<uint64_t>& skip, const char* name) {
   job.checked = true;
-  const mk::CompletionRecord& record = env_.record(job.seq);
-  const uint32_t status = record.code();
   const mk::JobPrediction& p = env_.prediction(job.seq);
   const mk::AdagradPrediction& a = p.adagrad;
   if (!a.active || status == mk::kStatusInvalid) return;

@@ -72,6 +72,8 @@ class Adagrad {
 
   // every Adagrad job whose record has arrived since the last call: rows and momenta, traffic and writes
   void check(const char* name);
+  // the rows, momenta and traffic of one job as if its record had the given status
+  void check_job(uint32_t seq, uint32_t status, const char* name);
   // a software abort taken in this cycle
   void note_abort(uint32_t seq, uint64_t cycle);
   void reset();
@@ -121,7 +123,7 @@ class Adagrad {
   void on_response(int port, const RowWriteBurst& burst);
   void on_completion_address();
   void check_first_burst(const Job& job, size_t row, uint64_t valid_cycle);
-  void check_job(Job& job, const std::set<uint64_t>& skip, const char* name);
+  void check_job(Job& job, uint32_t status, const std::set<uint64_t>& skip, const char* name);
   bool owns_write(int port, const RowWriteBurst& burst);
 
   Env& env_;
