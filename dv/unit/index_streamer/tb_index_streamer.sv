@@ -1964,6 +1964,7 @@ module tb_index_streamer;
     foreach (job.indices[position]) job.indices[position] = job.indices[position/2];
     submit(job);
     submit(make_adagrad_job(60, 0, 1'b0, 1'b0, RANGE_ZERO, 5, 0, 1'b1));
+    submit(make_adagrad_job(0, 5, 1'b1, 1'b1, RANGE_ZERO, 0, 0, 1'b1));
     // the last positions removed, so the look-ahead ends on an earlier run
     job = make_adagrad_job(40, 8, 1'b1, 1'b1, RANGE_ZERO, 0, 0, 1'b1);
     for (int position = 37; position < 40; position++) begin
@@ -2061,6 +2062,36 @@ module tb_index_streamer;
     end
   endtask
 
+  task automatic phase_adagrad_reset();
+    int length;
+    set_traffic(80, 80, 90, 10, 20, 150);
+    for (int index = 0; index < 3; index++) begin
+      submit(make_adagrad_job($urandom_range(100, 400), $urandom_range(1, 30),
+                              1'($urandom_range(0, 1)), 1'(index % 2), RANGE_ZERO, 2, 2, 1'b1));
+    end
+    repeat ($urandom_range(50, 1200)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    length = $urandom_range(1, 5);
+    repeat (length) begin
+      @(posedge clk);
+      if (array_read.arvalid || port0.header_valid || port1.header_valid ||
+          port0.record_valid != 2'b00 || port1.record_valid != 2'b00 || jobs.start_ready) begin
+        $fatal(1, "streamer active in reset");
+      end
+    end
+    foreach (phase_jobs[index]) phase_jobs[index].abandoned = 1'b1;
+    start_queue.delete();
+    phase_jobs.delete();
+    // an adagrad job is offered in the first cycle after reset
+    submit(make_adagrad_job($urandom_range(20, 200), $urandom_range(1, 30), 1'b1, 1'b1,
+                            RANGE_ZERO, 2, 2, 1'b0));
+    rst_n <= 1'b1;
+    #1;
+    present_start();
+    run_phase("adagrad_reset");
+  endtask
+
   task automatic adagrad_throughput(bit wide, bit weighted, real bound);
     job_c job;
     real rate;
@@ -2117,6 +2148,7 @@ module tb_index_streamer;
     phase_adagrad_errors();
     phase_adagrad_abort();
     phase_adagrad_mixed();
+    phase_adagrad_reset();
     adagrad_throughput(1'b1, 1'b1, 1.5);
     adagrad_throughput(1'b0, 1'b0, 1.8);
 
