@@ -65,7 +65,7 @@ module mk_index_streamer_adagrad
   typedef logic [FIFO_POINTER_WIDTH-1:0] fifo_pointer_t;
   typedef logic [RECORD_POINTER_WIDTH-1:0] record_pointer_t;
 
-  // positions taken in one cycle; removed ones are not valid
+  // positions taken in one cycle, removed ones not valid
   typedef struct packed {
     logic stream_end;
     logic [1:0] valid;
@@ -257,8 +257,8 @@ module mk_index_streamer_adagrad
 
   assign group_load = take != '0 || end_taken;
 
-  // gradient address pipeline: 16 x 16 partial products, their middle sum, then one add of four
-  // terms modulo 2^48
+  // gradient address from 16 x 16 partial products, their middle sum and one add of four terms
+  // modulo 2^48
   logic s1_valid;
   logic s2_valid;
   logic s3_valid;
@@ -352,8 +352,8 @@ module mk_index_streamer_adagrad
   assign head = fifo[fifo_read];
   assign head_valid = fifo_count != '0;
 
-  // run look-ahead: the newest position is held until the next kept position or the end shows
-  // whether it closes its run
+  // the newest position is held until the next kept position or the end shows whether it closes
+  // its run
   index_record_t held;
   logic held_valid;
   logic lanes_done;
