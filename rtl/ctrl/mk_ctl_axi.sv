@@ -44,7 +44,8 @@ module mk_ctl_axi
   } response_t;
 
   // Every channel passes a two-entry register slice on its way to or from the pins. A pin then
-  // reaches only slice registers, and every ready toward a pin comes from a flop.
+  // reaches only slice registers, but for awready (below), and every ready toward a pin comes
+  // from a flop.
 
   // ready outputs stay low until the cycle after reset
   logic enabled;
@@ -156,7 +157,7 @@ module mk_ctl_axi
   assign array_read.rresp = r_head.response;
   assign array_read.rlast = r_head.last;
 
-  // write address, round robin per burst, an output address only into an empty slice
+  // write address, round robin per burst
   logic aw_full;
   logic aw_free;
   logic aw_last_output;
@@ -166,13 +167,19 @@ module mk_ctl_axi
   logic aw_head_valid;
   request_t aw_head;
   logic aw_send;
+  logic aw_output_free;
   logic order_full;
+
+  // An output address enters the slice only when it goes straight to the head, so that it is at
+  // the pins in the next cycle and an abort taken after the grant finds none of its job queued.
+  // awready reaches the output writer through aw_send for this, the one pin path past the slices.
+  assign aw_output_free = !aw_head_valid || aw_send;
 
   assign aw_free = enabled && !order_full && !aw_full;
   assign aw_choose_output = output_write.awvalid && (!completion_write.awvalid || !aw_last_output);
-  assign aw_grant = aw_free && (aw_choose_output ? !aw_head_valid : completion_write.awvalid);
+  assign aw_grant = aw_free && (aw_choose_output ? aw_output_free : completion_write.awvalid);
   assign completion_write.awready = aw_free && !aw_choose_output;
-  assign output_write.awready = aw_free && aw_choose_output && !aw_head_valid;
+  assign output_write.awready = aw_free && aw_choose_output && aw_output_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) aw_last_output <= 1'b0;

@@ -48,6 +48,7 @@ module mk_ctl_axi_chk
     input logic completion_awready,
     input logic output_awvalid,
     input logic output_awready,
+    input address_t output_awaddr,
     input logic completion_wvalid,
     input logic completion_wready,
     input logic output_wvalid,
@@ -118,6 +119,14 @@ module mk_ctl_axi_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       completion_awvalid && output_awvalid && output_awready |=>
       !(completion_awvalid && output_awvalid && output_awready));
+
+  // An output address goes straight to the pins, so none waits behind the head when its job is
+  // aborted.
+  output_address_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_awvalid && output_awready |=> awvalid && awid == CTL_ID_OUTPUT && awaddr == $past(
+      output_awaddr
+  ));
 
   // routing by id
   read_data_routed :
@@ -210,6 +219,7 @@ bind mk_ctl_axi mk_ctl_axi_chk #(
     .completion_awready(completion_write.awready),
     .output_awvalid(output_write.awvalid),
     .output_awready(output_write.awready),
+    .output_awaddr(output_write.awaddr),
     .completion_wvalid(completion_write.wvalid),
     .completion_wready(completion_write.wready),
     .output_wvalid(output_write.wvalid),
