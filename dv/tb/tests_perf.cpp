@@ -160,6 +160,70 @@ void test_perf_empty_bags_mixed(Env& env) {
   empty_bag_job(env, "perf_empty_bags_mixed", table, bags, mk::kOutFp16, false);
 }
 
+// single-beat output vectors
+
+// output write addresses on the control manager, chained in front of the environment's own hook
+class OutputAddresses {
+ public:
+  explicit OutputAddresses(Env& env) : env_(env) {
+    previous_ = env_.h.control_write.on_address;
+    env_.h.control_write.on_address = [this](const AddressChannel& aw, uint64_t cycle) {
+      if (aw.id == 1) {
+        if (!count) first = cycle;
+        last = cycle;
+        count++;
+      }
+      if (previous_) previous_(aw, cycle);
+    };
+  }
+  ~OutputAddresses() { env_.h.control_write.on_address = previous_; }
+
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t count = 0;
+
+ private:
+  Env& env_;
+  std::function<void(const AddressChannel&, uint64_t)> previous_;
+};
+
+// Bags of one FP32 row of dimension 8, whose 32-byte vectors are each written as one beat on a
+// 32-byte boundary, or with +split as two single-beat bursts on either side of a 4 KB boundary. The
+// index streamer forms a bag every two cycles, so only split vectors can offer the control manager
+// an output address in every cycle.
+void test_perf_single_beat_outputs(Env& env) {
+  const char* name = "perf_single_beat_outputs";
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "fast")));
+  const bool split = env.h.options.has("split");
+  const double target = env.h.options.number("target", split ? 90 : 45) / 100.0;
+  start(env);
+  const Table table = env.create_table(314, 1u << 16, 8, mk::kFp32, 0, Values::kHashed);
+  Bags bags(env.h.options.number("bags", 3000));
+  for (auto& bag : bags) bag.push_back(env.h.rng.range(0, table.rows() - 1));
+
+  OutputAddresses addresses(env);
+  JobSpec spec = spec_for(table, bags);
+  if (split) spec.stride_extra = 4096 - 32;
+  mk::JobDescriptor descriptor = env.build_job(spec);
+  descriptor.output_base &= ~uint64_t(kWriteBeatBytes - 1);
+  if (split) descriptor.output_base = env.allocate(uint64_t(bags.size() + 2) * 4096, 4096) + 4096 - 16;
+  env.post(descriptor);
+  env.ring();
+  run_and_check(env);
+  expect_status(env, 0, mk::kStatusOk);
+  expect_both_ports(env);
+
+  const uint64_t bursts = bags.size() * (split ? 2 : 1);
+  if (addresses.count != bursts)
+    fail(format("%s: %llu output addresses for %zu bags, expected %llu", name, (unsigned long long)addresses.count,
+                bags.size(), (unsigned long long)bursts));
+  const uint64_t span = addresses.last - addresses.first + 1;
+  const double rate = double(addresses.count) / double(span);
+  printf("%s: %zu bags, %llu output addresses in %llu cycles, %.3f a cycle\n", name, bags.size(),
+         (unsigned long long)addresses.count, (unsigned long long)span, rate);
+  if (rate < target) fail(format("%s: %.3f output addresses a cycle, below %.2f", name, rate, target));
+}
+
 // long rows that miss
 
 constexpr uint32_t kMissBurstBeats = 16;
@@ -427,6 +491,7 @@ void test_clock_gating_idle(Env& env) {
 
 TestRegistration perf_empty_bags("perf_empty_bags", test_perf_empty_bags);
 TestRegistration perf_empty_bags_mixed("perf_empty_bags_mixed", test_perf_empty_bags_mixed);
+TestRegistration perf_single_beat_outputs("perf_single_beat_outputs", test_perf_single_beat_outputs);
 TestRegistration long_miss_rows("long_miss_rows", test_long_miss_rows);
 TestRegistration perf_fp16_d128_cache("perf_fp16_d128_cache", test_perf_fp16_d128_cache);
 TestRegistration clock_gating_off("clock_gating_off", test_clock_gating_off);
