@@ -61,7 +61,42 @@ void test_lanes_fp32_d64(Env& env) {
   }
 }
 
+// Gather jobs of every format on both ports, with a scatter-add job between two batches of them.
+// The update table and row writer of each port must see no clock edge while only gather jobs hold
+// slots (mk_emb_power_chk), and the scatter-add job must still update its rows.
+void test_power_write_path_gather(Env& env) {
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
+  start(env, true);
+  std::vector<Table> tables;
+  const uint32_t formats[] = {mk::kFp32, mk::kFp16, mk::kBf16, mk::kInt8, mk::kInt4};
+  for (uint32_t t = 0; t < 5; t++)
+    tables.push_back(env.create_table(330 + t, 400, 16 + 24 * t, formats[t], 0, Values::kSmall, t % 2 == 0));
+  const Table training = env.create_table(335, 300, 64, mk::kFp16);
+
+  auto gather_batch = [&](uint32_t jobs) {
+    for (uint32_t job = 0; job < jobs; job++) {
+      const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
+      env.post(env.build_job(spec_for(table, env.random_bags(static_cast<uint32_t>(env.h.rng.range(10, 30)), 0, 16,
+                                                             table.rows(), 5),
+                                      static_cast<uint32_t>(env.h.rng.range(0, 3)))));
+    }
+    env.ring();
+  };
+
+  gather_batch(6);
+  run_and_check(env);
+  const uint64_t written = env.rows_written();
+  submit(env, scatter_spec(training, env.random_bags(20, 1, 12, training.rows())));
+  gather_batch(6);
+  run_and_check(env);
+  expect_both_ports(env);
+  if (env.rows_written() == written) fail("power_write_path_gather: the scatter-add job wrote no row");
+  printf("power_write_path_gather: %u jobs, %llu rows written by the scatter-add job\n", env.posted(),
+         (unsigned long long)(env.rows_written() - written));
+}
+
 static TestRegistration lanes_fp32_d64("lanes_fp32_d64", test_lanes_fp32_d64);
+static TestRegistration power_write_path_gather("power_write_path_gather", test_power_write_path_gather);
 
 }  // namespace
 

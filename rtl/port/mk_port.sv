@@ -111,13 +111,39 @@ module mk_port
       .busy(reduce_busy)
   );
 
+  // Write path clock. The update table and the row writer have work only in a scatter-add job,
+  // which holds the only active slot from its start to its record, and their own busy and valid
+  // inputs cover the cycles around it.
+  logic [JOB_SLOTS-1:0] write_slots;
+  logic write_wake;
+  logic write_enable;
+  logic write_clk;
+
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      write_slots[slot] = jobs.active[slot] && jobs.job[slot].scatter;
+    end
+  end
+
+  assign write_wake = occurrence_valid || update_status.occurrence_valid || row_drain.row_valid ||
+      row_drain.word_valid || axi_write.bvalid;
+  assign write_enable = !rst_n || write_slots != '0 || write_wake || update_table_busy ||
+      writer_busy;
+
+  mk_clock_gate u_write_gate (
+      .clk(clk),
+      .enable(write_enable),
+      .test_enable(1'b0),
+      .gated_clk(write_clk)
+  );
+
   // scatter-add row updates
   // The table waits for the rest of the port to empty before it reports the job done, so its
   // idle input leaves out its own busy and the address generator's.
   assign table_port_idle = !rob_busy && !unpack_busy && !reduce_busy && !writer_busy;
 
   mk_update_table u_update_table (
-      .clk(clk),
+      .clk(write_clk),
       .rst_n(rst_n),
       .jobs(jobs),
       .occurrence_valid(occurrence_valid),
@@ -135,7 +161,7 @@ module mk_port
   mk_row_writer #(
       .PORT_INDEX(PORT_INDEX)
   ) u_row_writer (
-      .clk(clk),
+      .clk(write_clk),
       .rst_n(rst_n),
       .drain(row_drain),
       .jobs(jobs),

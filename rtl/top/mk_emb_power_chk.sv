@@ -52,6 +52,8 @@ module mk_emb_power_chk
     input logic [1:0] row_bvalid,
     input logic [1:0] row_bready,
     input logic [1:0] write_log_valid,
+    input logic [1:0] write_enable,
+    input logic [1:0] write_events,
 
     // hot-row cache
     input logic [1:0] cache_lookup_valid,
@@ -82,6 +84,8 @@ module mk_emb_power_chk
     // q-channel and the activity it waits for
     input logic qacceptn,
     input logic jobs_active,
+    input logic [JOB_SLOTS-1:0] slot_active,
+    input job_t slot_job[JOB_SLOTS],
     input logic posted_waiting,
     input logic psel,
     input logic pready
@@ -232,6 +236,30 @@ module mk_emb_power_chk
   port1_clock_on_write_response :
   assert property (@(posedge clk) disable iff (!rst_n) row_bvalid[1] |-> unit_enable[UNIT_PORT1]);
 
+  // The update table and row writer of a port see no clock edge while only gather jobs hold
+  // slots. Their clock gate is checked at its enable, which the gate samples at each edge.
+  logic [JOB_SLOTS-1:0] slot_scatter;
+  logic gather_only;
+
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) slot_scatter[slot] = slot_job[slot].scatter;
+  end
+
+  assign gather_only = slot_active != '0 && (slot_active & slot_scatter) == '0;
+
+  for (genvar port = 0; port < 2; port++) begin : g_write_path
+    write_path_off_in_gather :
+    assert property (@(posedge clk) disable iff (!rst_n) gather_only |-> !write_enable[port]);
+
+    write_path_on_response :
+    assert property (@(posedge clk) disable iff (!rst_n) row_bvalid[port] |-> write_enable[port]);
+
+    write_path_quiet_when_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !write_enable[port] |-> !row_awvalid[port] && !row_wvalid[port] && !write_log_valid[port]
+        && !write_events[port]);
+  end
+
   // Stopped and its acceptance are checked at the pins and the job slots, apart from the power
   // controller's own quiet term.
   logic was_running;
@@ -347,6 +375,17 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .row_bvalid({m1_bvalid, m0_bvalid}),
     .row_bready({m1_bready, m0_bready}),
     .write_log_valid({log_row_write1.valid, log_row_write0.valid}),
+    .write_enable({port1.write_enable, port0.write_enable}),
+    .write_events({
+      |{port1.writer_events.bags_sent, port1.writer_events.rows_flagged,
+        port1.writer_events.read_error, port1.writer_events.write_error,
+        port1.writer_events.port_done, port1.table_port_done,
+        port1.writer_counters.row_written},
+      |{port0.writer_events.bags_sent, port0.writer_events.rows_flagged,
+        port0.writer_events.read_error, port0.writer_events.write_error,
+        port0.writer_events.port_done, port0.table_port_done,
+        port0.writer_counters.row_written}
+    }),
     .cache_lookup_valid({cache1.lookup_valid, cache0.lookup_valid}),
     .cache_fill_valid({cache1.fill_valid, cache0.fill_valid}),
     .cache_result_valid({cache1.result_valid, cache0.result_valid}),
@@ -373,6 +412,8 @@ bind mk_emb mk_emb_power_chk u_mk_emb_power_chk (
     .mc_bready(mc_bready),
     .qacceptn(qacceptn),
     .jobs_active(jobs.active != '0),
+    .slot_active(jobs.active),
+    .slot_job(jobs.job),
     .posted_waiting(ring.enable && ring.submit_tail != ring.submit_head),
     .psel(psel),
     .pready(pready)
