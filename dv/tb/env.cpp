@@ -10,6 +10,8 @@ namespace tb {
 
 namespace {
 
+constexpr uint64_t kAddressSpace = 1ull << 48;
+
 const uint32_t kF32Specials[] = {0x7FC00000, 0x7F800001, 0xFFC12345, 0x7F800000, 0xFF800000,
                                  0x00000001, 0x80000003, 0x007FFFFF, 0x00400000, 0x80000000,
                                  0x00000000, 0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x80812345};
@@ -56,6 +58,7 @@ Env::Env(Harness& harness) : h(harness), model(harness.memory) {
     record_address_cycle_[seq] = cycle;
     auto scatter = scatter_jobs_.find(seq);
     if (scatter != scatter_jobs_.end()) scatter->second.end_cycle = cycle;
+    if (current_scatter_ == static_cast<int64_t>(seq)) current_scatter_ = -1;
     if (!is_scatter(seq) || !alternatives_.at(seq).front().scatter.active) return;
     const size_t writes = h.row_write[0].outstanding() + h.row_write[1].outstanding();
     const size_t reads = h.row[0].outstanding() + h.row[1].outstanding();
@@ -145,6 +148,7 @@ void Env::reset_bookkeeping() {
   failed_record_writes = 0;
   records_.clear();
   record_ack_cycles_.clear();
+  record_write_failed_ = false;
   alternatives_.clear();
   chosen_.clear();
   outputs_.clear();
@@ -173,6 +177,7 @@ void Env::reset_bookkeeping() {
   split_write_errors_[1].clear();
   unstarted_scatter_.clear();
   record_address_cycle_.clear();
+  current_scatter_ = -1;
   model.clear_overlay();
 }
 
@@ -476,14 +481,25 @@ Env::OutputRegion* Env::region_at(uint64_t address, uint64_t* region_base) {
   return region_in(outputs_, address, region_base);
 }
 
+// Output addresses are taken modulo 2^48, so a vector that runs past the top continues at 0. Its
+// region keeps the address before the wrap.
 Env::OutputRegion* Env::region_in(std::map<uint64_t, OutputRegion>& regions, uint64_t address,
                                   uint64_t* region_base) {
-  auto it = regions.upper_bound(address);
-  if (it == regions.begin()) return nullptr;
-  --it;
-  if (address >= it->second.end) return nullptr;
-  if (region_base) *region_base = it->first;
-  return &it->second;
+  for (uint64_t key : {address, address + kAddressSpace}) {
+    auto it = regions.upper_bound(key);
+    if (it == regions.begin()) continue;
+    --it;
+    if (key >= it->second.end) continue;
+    if (region_base) *region_base = it->first - (key - address);
+    return &it->second;
+  }
+  return nullptr;
+}
+
+std::vector<uint8_t> Env::read_output(uint64_t address, size_t size) {
+  std::vector<uint8_t> bytes(size);
+  for (size_t i = 0; i < size; i++) h.memory.read((address + i) % kAddressSpace, &bytes[i], 1);
+  return bytes;
 }
 
 const uint8_t* Env::expected_byte(const OutputRegion& region, uint64_t offset) const {
@@ -516,15 +532,34 @@ Env::OutputRegion* Env::region_for_write(uint64_t address, uint8_t data, uint64_
   return take_overlay ? overlay : region;
 }
 
+// The job whose arrays hold the beats of a control read. The jobs ahead of the running scatter-add
+// job, or of the oldest record not yet addressed, have read all their arrays.
+int64_t Env::array_owner(uint64_t address, uint64_t end) const {
+  const uint64_t first = current_scatter_ >= 0 ? static_cast<uint64_t>(current_scatter_) : completion_addresses_;
+  for (uint64_t seq = first; seq < rung_; seq++) {
+    auto arrays = job_arrays_.find(static_cast<uint32_t>(seq));
+    if (arrays == job_arrays_.end()) continue;
+    for (const auto& [base, size] : arrays->second) {
+      if (!size) continue;
+      const uint64_t low = base & ~31ull;
+      const uint64_t high = (base + size + 31) & ~31ull;
+      for (uint64_t shift : {uint64_t(0), kAddressSpace})
+        if (address + shift < high && low < end + shift) return static_cast<int64_t>(seq);
+    }
+  }
+  return -1;
+}
+
 void Env::on_control_read(const ReadBurst& burst) {
   const uint64_t end = burst.address + 32ull * burst.beats;
-  for (auto it = unstarted_scatter_.begin(); it != unstarted_scatter_.end();) {
-    const auto& offsets = job_arrays_.at(*it).front();
-    if (burst.address < offsets.first + offsets.second && offsets.first < end) {
-      scatter_jobs_.at(*it).start_cycle = h.cycle;
-      it = unstarted_scatter_.erase(it);
-    } else {
-      ++it;
+
+  // array reads tell which job runs, and a scatter-add job starts with its first one
+  if (burst.id != 0) {
+    const int64_t owner = array_owner(burst.address, end);
+    if (owner >= 0 && owner != current_scatter_) {
+      const uint32_t seq = static_cast<uint32_t>(owner);
+      current_scatter_ = is_scatter(seq) && alternatives_.at(seq).front().scatter.active ? owner : -1;
+      if (unstarted_scatter_.erase(seq)) scatter_jobs_.at(seq).start_cycle = h.cycle;
     }
   }
   for (const auto& range : forbidden_reads_)
@@ -590,8 +625,10 @@ void Env::on_write_data(WriteBurst& burst) {
 }
 
 void Env::on_write_response(const WriteBurst& burst, uint64_t cycle) {
+  // CQ_TAIL counts no record behind one whose write failed
   if (burst.id == 0) {
-    if (burst.response == 0) record_ack_cycles_.push_back(cycle);
+    if (burst.response != 0) record_write_failed_ = true;
+    if (burst.response == 0 && !record_write_failed_) record_ack_cycles_.push_back(cycle);
     return;
   }
   // the jobs a burst was counted against when its data came
@@ -678,9 +715,7 @@ const mk::JobPrediction* Env::matching(uint32_t seq, const mk::CompletionRecord&
 bool Env::outputs_match(const mk::JobPrediction& p) {
   for (const mk::BagOutput& out : p.outputs) {
     if (out.write_error) continue;
-    std::vector<uint8_t> seen(out.bytes.size());
-    h.memory.read(out.address, seen.data(), seen.size());
-    if (seen != out.bytes) return false;
+    if (read_output(out.address, out.bytes.size()) != out.bytes) return false;
   }
   return true;
 }
@@ -690,8 +725,7 @@ void Env::check_outputs(const mk::JobPrediction& p) {
   for (size_t b = 0; b < p.outputs.size(); b++) {
     const mk::BagOutput& out = p.outputs[b];
     if (out.write_error) continue;
-    std::vector<uint8_t> seen(out.bytes.size());
-    h.memory.read(out.address, seen.data(), seen.size());
+    std::vector<uint8_t> seen = read_output(out.address, out.bytes.size());
     uint64_t base = 0;
     OutputRegion* region = region_at(out.address, &base);
     std::map<uint64_t, OutputRegion>* others = &overlay_;
@@ -1041,20 +1075,14 @@ void Env::register_scatter(uint32_t seq, const mk::JobPrediction& prediction) {
       job.gradient_parts[part.first_line()].push_back(i);
 }
 
-// Row writes belong to the first scatter-add job whose record address is not yet out, because such
-// a job runs alone. Its reads are told from those of an earlier job only once every earlier record
-// address is out.
-const mk::JobPrediction* Env::running_scatter(ScatterJob** job, bool writing) {
-  for (uint32_t seq = static_cast<uint32_t>(completion_addresses_); seq < rung_; seq++) {
-    auto it = scatter_jobs_.find(seq);
-    if (it == scatter_jobs_.end()) continue;
-    const mk::JobPrediction& p = alternatives_.at(seq).front();
-    if (!p.scatter.active) continue;
-    if (!writing && seq != completion_addresses_) return nullptr;
-    if (job) *job = &it->second;
-    return &p;
-  }
-  return nullptr;
+// row reads and writes belong to the running scatter-add job, if there is one
+const mk::JobPrediction* Env::running_scatter(ScatterJob** job) {
+  if (current_scatter_ < 0) return nullptr;
+  const uint32_t seq = static_cast<uint32_t>(current_scatter_);
+  const mk::JobPrediction& p = alternatives_.at(seq).front();
+  if (!p.scatter.active) return nullptr;
+  if (job) *job = &scatter_jobs_.at(seq);
+  return &p;
 }
 
 void Env::on_row_read(int port, const ReadBurst& burst) {
@@ -1062,8 +1090,7 @@ void Env::on_row_read(int port, const ReadBurst& burst) {
   tracked.address = burst.address;
   tracked.beats = burst.beats;
   tracked.epoch = epoch_;
-  if (scatter_jobs_.lower_bound(static_cast<uint32_t>(completion_addresses_)) != scatter_jobs_.end())
-    if (const mk::JobPrediction* owner = running_scatter(nullptr, true)) tracked.seq = owner->seq;
+  tracked.seq = current_scatter_;
   tracked_reads_[port][burst.id].push_back(tracked);
 
   ScatterJob* job = nullptr;
@@ -1129,7 +1156,7 @@ void Env::on_row_read(int port, const ReadBurst& burst) {
 
 void Env::on_row_address(int port, RowWriteBurst& burst) {
   ScatterJob* job = nullptr;
-  const mk::JobPrediction* p = running_scatter(&job, true);
+  const mk::JobPrediction* p = running_scatter(&job);
   if (!p)
     fail(format("row manager %d write at 0x%llx with no scatter-add job running", port,
                 (unsigned long long)burst.address));
@@ -1159,7 +1186,7 @@ void Env::on_row_beat(int port, RowWriteBurst& burst, uint32_t beat) {
   if (beats_writing_[1 - port].count(number)) scatter_traffic[port].shared_beat_writes++;
   beats_writing_[port][number]++;
   if (beat != 0 || burst.row >= 0) return;
-  const mk::JobPrediction* p = running_scatter(nullptr, true);
+  const mk::JobPrediction* p = running_scatter();
   if (!p) fail(format("row manager %d write beat with no scatter-add job running", port));
   if (!burst.strobes[0])
     fail(format("row manager %d: first write beat at 0x%llx has no strobe", port, (unsigned long long)burst.address));
@@ -1173,7 +1200,7 @@ void Env::on_row_beat(int port, RowWriteBurst& burst, uint32_t beat) {
 }
 
 void Env::on_row_data(int port, RowWriteBurst& burst) {
-  const mk::JobPrediction* running = running_scatter(nullptr, true);
+  const mk::JobPrediction* running = running_scatter();
   if (!running) fail(format("row manager %d write outside a scatter-add job", port));
   const mk::JobPrediction& p = *running;
   const uint32_t seq = p.seq;
@@ -1263,7 +1290,7 @@ void Env::on_row_response(int port, const RowWriteBurst& burst, uint64_t cycle) 
   const bool failed = split_write_errors_[port].erase(index) || burst.response;
   scatter_traffic[port].rows_written++;
   ScatterJob* job = nullptr;
-  if (running_scatter(&job, true)) {
+  if (running_scatter(&job)) {
     job->rows_written++;
     if (failed) job->failed_writes[index]++;
   }
@@ -1304,7 +1331,7 @@ void Env::note_abort(uint32_t seq) {
 // that first showed it as the latest cycle at which the abort can have been taken.
 void Env::watch_hook() {
   if (watch_in_flight_ || draining_log_ || h.apb_busy() || h.in_reset() || h.cycle % 8 != 4) return;
-  const mk::JobPrediction* p = running_scatter(nullptr, true);
+  const mk::JobPrediction* p = running_scatter();
   if (!p || error_abort_cycle_.count(p->seq)) return;
   bool aborting = false;
   for (uint32_t status : p->statuses)

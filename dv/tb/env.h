@@ -275,7 +275,7 @@ class Env {
     uint64_t end_cycle = UINT64_MAX;
   };
 
-  const mk::JobPrediction* running_scatter(ScatterJob** job = nullptr, bool writing = false);
+  const mk::JobPrediction* running_scatter(ScatterJob** job = nullptr);
   void register_scatter(uint32_t seq, const mk::JobPrediction& prediction);
   void on_row_read(int port, const ReadBurst& burst);
   void on_row_address(int port, RowWriteBurst& burst);
@@ -299,6 +299,7 @@ class Env {
   void consume_hook();
   void register_outputs(uint32_t seq, const mk::JobDescriptor& descriptor);
   OutputRegion* region_at(uint64_t address, uint64_t* region_base);
+  std::vector<uint8_t> read_output(uint64_t address, size_t size);
   OutputRegion* region_in(std::map<uint64_t, OutputRegion>& regions, uint64_t address, uint64_t* region_base);
   OutputRegion* region_for_write(uint64_t address, uint8_t data, uint64_t* region_base);
   const uint8_t* expected_byte(const OutputRegion& region, uint64_t offset) const;
@@ -322,6 +323,7 @@ class Env {
 
   std::vector<mk::CompletionRecord> records_;
   std::vector<uint64_t> record_ack_cycles_;
+  bool record_write_failed_ = false;
   std::map<uint32_t, std::vector<mk::JobPrediction>> alternatives_;
   std::map<uint32_t, const mk::JobPrediction*> chosen_;
   std::map<uint64_t, OutputRegion> outputs_;
@@ -374,6 +376,12 @@ class Env {
   uint64_t stall_bound_ = 0;
   std::set<uint32_t> unstarted_scatter_;
   std::map<uint32_t, uint64_t> record_address_cycle_;
+
+  // The scatter-add job whose row reads and writes are now seen, or -1. A scatter-add job runs
+  // alone, so it owns the row traffic from its first array read until the first array read of
+  // another job or its own record address.
+  int64_t current_scatter_ = -1;
+  int64_t array_owner(uint64_t address, uint64_t end) const;
 };
 
 }  // namespace tb

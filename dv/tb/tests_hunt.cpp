@@ -71,8 +71,6 @@ void test_hunt_abort_mix(Env& env) {
   const char* name = "hunt_abort_mix";
   env.h.set_knobs(knobs_for(latency_for(env)));
   const bool errors = env.h.options.has("errors");
-  // +unguarded leaves out the waits and limits below that keep the environment's attribution right
-  const bool guarded = !env.h.options.has("unguarded");
   start(env, env.h.rng.chance(50), static_cast<uint32_t>(env.h.rng.range(2, 5)),
         static_cast<uint32_t>(env.h.rng.range(1, 5)));
 
@@ -100,8 +98,6 @@ void test_hunt_abort_mix(Env& env) {
   for (uint32_t batch = 0; batch < batches; batch++) {
     std::set<uint32_t> closed;
     std::vector<uint32_t> batch_seqs;
-    // The environment tells a scatter-add job's reads from an earlier job's only once every earlier
-    // record address is out, so a batch whose completion ring stays full has no scatter-add job.
     const bool paused = env.h.rng.chance(25);
     auto post_some = [&](uint32_t count) {
       for (uint32_t j = 0; j < count; j++) {
@@ -110,7 +106,7 @@ void test_hunt_abort_mix(Env& env) {
           if (!closed.count(tables[t].index)) open.push_back(t);
         if (open.empty()) return;
         const Table& table = tables[open[env.h.rng.range(0, open.size() - 1)]];
-        const bool scatter = !(paused && guarded) && is_scatter_format(table.format()) && env.h.rng.chance(45);
+        const bool scatter = is_scatter_format(table.format()) && env.h.rng.chance(45);
         JobSpec spec = random_job(env, table, scatter, 4);
         spec.abort_rule = errors && env.h.rng.chance(25);
         if (scatter) {
@@ -138,19 +134,13 @@ void test_hunt_abort_mix(Env& env) {
             },
             20000, "row writes before the abort");
       }
-      // The environment takes every row read after the previous record address as the next
-      // scatter-add job's, so the records of the jobs that a queue abort ends are waited for before
-      // more jobs are posted, and a scatter-add job is aborted only once the jobs ahead of it are out.
       if (env.h.rng.chance(15)) {
         env.abort_queue();
         queue_aborts++;
-        if (!paused && guarded) env.wait_all();
         return;
       }
       const uint32_t first = batch_seqs.empty() ? env.posted() : batch_seqs.front();
       const uint32_t victim = static_cast<uint32_t>(env.h.rng.range(first, env.posted() + 1));
-      if (guarded && victim < env.posted() && env.is_scatter(victim))
-        env.h.run_until([&] { return env.record_count() >= victim; }, 400000, "the records ahead of a scatter-add job");
       const AbortResult result = env.abort_job(victim);
       taken += result.outcome == reg::kAbortTaken;
       held += result.outcome == reg::kAbortHeld;
@@ -1015,9 +1005,6 @@ void test_hunt_held_abort_ring(Env& env) {
     range.size = 4;
     env.h.errors.push_back(range);
     env.halted = true;
-
-    // a record acknowledged after the halt is not counted in CQ_TAIL, so none is consumed meanwhile
-    env.auto_consume = false;
     env.ring();
 
     // four aborts held for the last descriptors, which the halted queue never fetches
@@ -1042,7 +1029,6 @@ void test_hunt_held_abort_ring(Env& env) {
     if (env.read(reg::kStatus) & reg::kStatusHeldFull) fail(format("%s: HELD_FULL set with the ring disabled", name));
     env.write(reg::kIrqStatus, reg::kIrqAll);
     env.enable_ring();
-    env.auto_consume = true;
     printf("%s: round %u: descriptor %u failed, %u aborts held\n", name, round, failing, held);
     if (held == 0) fail(format("%s: no abort was held", name));
 
