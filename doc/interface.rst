@@ -198,6 +198,11 @@ arrays and writes output vectors and completion records.
      - 1
      - Up to 16 beats of 32 bytes, ``wstrb`` covering exactly the output bytes.
 
+Array reads cover only the 32-byte beats that hold entries the job uses: the
+offsets 0 to ``BAGS``, and the index and weight entries from the position of
+the first offset up to the largest offset read. No beat past the end of an
+array is read, and a job that ends early reads less.
+
 Reads on one ID return in order. Up to 128 output bursts can be awaiting their
 write responses. Output writes of different bags may be issued and completed
 in any order. Every byte of an output vector is written exactly
@@ -531,7 +536,8 @@ Interrupt causes
      - The queue halts.
    * - 3
      - ``LOG``
-     - An entry is added to the error log.
+     - An entry is added to the error log. An entry dropped because the log
+       is full does not set it.
    * - 4
      - ``ABORT_IGNORED``
      - An abort is ignored.
@@ -701,6 +707,9 @@ of the address space continues at address 0.
 
 The output vector of bag *b* is written at ``OUTPUT_BASE`` + *b* x
 ``OUTPUT_STRIDE``: dim elements of 4 bytes (FP32) or 2 bytes (FP16, BF16).
+Output addresses are also computed modulo 2^48. A vector that runs past the
+top continues at address 0, and its bursts are split there as at any 4 KB
+boundary. The descriptor checks do not bound the last output address.
 
 Arithmetic
 ----------
@@ -798,7 +807,10 @@ written.
 
 A halted queue fetches no descriptor and writes no completion record. Jobs in
 the slots run to their end and are dropped without records. Records already
-acknowledged stay counted in ``CQ_TAIL``. Software recovers by waiting for
+acknowledged stay counted in ``CQ_TAIL``, and so does a record whose write was
+issued before the halt and is answered without error after it. Records are
+counted in sequence order, so no record behind one whose write failed is
+counted. Software recovers by waiting for
 ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again. Until
 ``RING_ENABLE`` is cleared, descriptors posted but not fetched keep the job
 engine's clock running and a Q-Channel request is denied.
@@ -1172,7 +1184,9 @@ Power
 
 With ``CLOCK_GATING`` set (its reset value), the clock of a unit with no work
 is stopped 16 cycles after its last busy cycle and restarted in the cycle that
-work arrives. Lane groups and memories are enabled only when used. Gating
+work arrives. Lane groups and memories are enabled only when used, and the
+update table and row writer of each port are clocked only while a
+scatter-add job holds a slot or they have work left from one. Gating
 never changes a result, a register value or a cycle of the port protocols.
 Writing 0 to ``CLOCK_GATING`` keeps every unit clock running, for debug.
 

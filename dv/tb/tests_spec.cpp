@@ -1116,6 +1116,156 @@ void test_spec_halt_quiescence(Env& env) {
   run_and_check(env);
 }
 
+// output vectors whose addresses pass 2^48 continue at address zero
+
+void test_spec_output_wrap(Env& env) {
+  struct Case {
+    uint32_t output_format;
+    uint64_t below_top;
+  };
+  // vector bytes 64 (FP32) and 32 (FP16), so some vectors straddle the top and some lie past it. The
+  // cases share the bytes at the top, so each starts from reset.
+  const Case cases[] = {{mk::kOutFp32, 3 * 64 + 20}, {mk::kOutFp16, 100}, {mk::kOutBf16, 4}, {mk::kOutFp32, 4096}};
+  uint32_t index = 880;
+  for (const Case& c : cases) {
+    start(env);
+    const Table table = env.create_table(index++, 300, 16, mk::kFp32);
+    mk::JobDescriptor d = env.build_job(spec_for(table, env.random_bags(12, 1, 6, table.rows()), mk::kSum,
+                                                 c.output_format));
+    d.output_base = kAddressTop - c.below_top;
+    const uint32_t seq = env.submit(d);
+    run_and_check(env);
+    expect_status(env, seq, mk::kStatusOk);
+  }
+}
+
+// control reads stay within the 32-byte beats that hold the entries a job uses
+
+void test_spec_array_ends(Env& env) {
+  start(env, false, 3, 8);
+  const Table table = env.create_table(885, 3000, 16, mk::kFp32);
+  const Table rows = env.create_table(886, 3000, 16, mk::kFp16);
+  constexpr uint64_t kGuard = 4096;
+
+  // moves an array to a fresh place a few bytes into a beat, with reads of the beats around it
+  // forbidden. An index or weight array is read from the position of the first offset.
+  auto relocate = [&](uint64_t base, uint64_t size, uint64_t first, uint32_t shift) {
+    const std::vector<uint8_t> bytes = read_bytes(env, base, size);
+    const uint64_t region = env.allocate(size + 2 * kGuard + 64, 64);
+    const uint64_t moved = region + kGuard + shift;
+    env.h.memory.write(moved, bytes.data(), bytes.size());
+    env.forbid_reads(region, ((moved + first) & ~31ull) - region);
+    const uint64_t end = (moved + size + 31) & ~31ull;
+    env.forbid_reads(end, region + size + 2 * kGuard + 64 - end);
+    return moved;
+  };
+
+  for (int round = 0; round < 8; round++) {
+    JobSpec spec = spec_for(round < 6 ? table : rows, env.random_bags(30, 0, 20, 3000), mk::kWeightedSum);
+    spec.index64 = round & 1;
+    spec.scatter = round >= 6;
+    spec.first_position = round == 2 || round == 7 ? 9 : 0;
+    mk::JobDescriptor d = env.build_job(spec);
+    const uint32_t width = spec.index64 ? 8 : 4;
+    const uint64_t count = index_count(spec);
+    const uint32_t shift = static_cast<uint32_t>(env.h.rng.range(0, 32 / width - 1)) * width;
+    d.offset_base = relocate(d.offset_base, (d.bags + 1ull) * width, 0, shift);
+    d.index_base = relocate(d.index_base, count * width, spec.first_position * width, shift);
+    d.weight_base = relocate(d.weight_base, count * 4, spec.first_position * 4, (shift + 4 * round) % 32);
+    const uint32_t seq = env.submit(d);
+    run_and_check(env);
+    expect_status(env, seq, mk::kStatusOk);
+  }
+}
+
+// an entry dropped from a full log does not set LOG, an entry added does
+
+void test_spec_log_irq_drops(Env& env) {
+  env.h.set_knobs(knobs_for("zero"));
+  start(env);
+  const Table table = env.create_table(887, 16, 8, mk::kFp32);
+  auto flagged_job = [&](uint32_t count) {
+    Bags bags(count);
+    for (uint32_t i = 0; i < count; i++) bags[i].push_back(table.rows() + i);
+    const uint32_t seq = submit(env, spec_for(table, bags));
+    env.wait_all();
+    return seq;
+  };
+  auto log_irq = [&] { return (env.read(reg::kIrqStatus) & reg::kIrqLog) != 0; };
+
+  flagged_job(40);
+  expect_read(env, reg::kLogStatus, 32 | 1u << 8 | 8u << 16, "LOG_STATUS after 40 entries");
+  if (!log_irq()) fail("LOG not set after entries were added");
+  env.write(reg::kIrqStatus, reg::kIrqLog);
+
+  flagged_job(5);
+  expect_read(env, reg::kLogStatus, 32 | 1u << 8 | 13u << 16, "LOG_STATUS after 5 more entries to a full log");
+  if (log_irq()) fail("LOG set by entries dropped from a full log");
+
+  env.write(reg::kLogPop, 1);
+  flagged_job(1);
+  expect_read(env, reg::kLogStatus, 32 | 1u << 8 | 13u << 16, "LOG_STATUS after one pop and one entry");
+  if (!log_irq()) fail("LOG not set by an entry added once the log had room");
+
+  env.drain_log();
+  env.write(reg::kIrqStatus, reg::kIrqAll);
+  env.check_all(false);
+}
+
+// A record issued before the queue halts and answered without error counts in CQ_TAIL. A record
+// answered after one whose write failed does not.
+
+void test_spec_halt_record_count(Env& env) {
+  env.h.set_knobs(knobs_for("zero"));
+  start(env);
+  const Table table = env.create_table(888, 100, 16, mk::kFp32);
+  const uint32_t latency = 3000;
+  env.h.control_write.knobs.latency_min = latency;
+  env.h.control_write.knobs.latency_max = latency;
+  auto recover = [&] {
+    env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusBusy) == 0; }, 200000, "BUSY to fall");
+    env.h.errors.clear();
+    env.drain_log();
+    env.write(reg::kIrqStatus, reg::kIrqAll);
+    env.disable_ring();
+    env.enable_ring();
+    env.halted = false;
+  };
+
+  // a descriptor read fails while the record ahead of it waits for its response
+  env.submit(env.build_job(spec_for(table, env.random_bags(4, 1, 4, table.rows()))));
+  env.h.run_until([&] { return env.record_count() == 1; }, 100000, "the first record's write");
+  env.h.errors.push_back(error_at(env.sq_base() + 64, 2, false, 64));
+  env.halted = true;
+  env.submit(env.build_job(spec_for(table, env.random_bags(4, 1, 4, table.rows()))));
+  env.h.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusHalted) != 0; }, 100000, "HALTED");
+  if (env.h.control_write.outstanding() == 0) fail("the first record was answered before the queue halted");
+  env.h.run_until([&] { return env.h.control_write.outstanding() == 0; }, 2 * latency, "the record's response");
+  env.h.run(20);
+  expect_read(env, reg::kCqTail, 1, "CQ_TAIL with a record answered after a descriptor read error");
+  recover();
+
+  // the first of two records in flight fails, and the second, answered after it, is not counted
+  env.h.errors.push_back(error_at(env.cq_base(), 2, true, 32));
+  env.halted = true;
+  env.auto_consume = false;
+  for (int job = 0; job < 2; job++) env.post(env.build_job(spec_for(table, env.random_bags(2, 1, 2, table.rows()))));
+  env.ring();
+  env.h.run_until([&] { return env.record_count() + env.failed_record_writes >= 2; }, 100000,
+                  "both record writes");
+  env.h.run_until([&] { return env.h.control_write.outstanding() == 0; }, 4 * latency, "both responses");
+  env.h.run(20);
+  expect_read(env, reg::kCqTail, 0, "CQ_TAIL with a record answered after a failed record");
+  if (!(env.read(reg::kStatus) & reg::kStatusHalted)) fail("a failed record write did not halt the queue");
+  recover();
+
+  env.h.control_write.knobs.latency_min = 0;
+  env.h.control_write.knobs.latency_max = 0;
+  env.auto_consume = true;
+  submit(env, spec_for(table, env.random_bags(4, 1, 4, table.rows())));
+  run_and_check(env);
+}
+
 const TestRegistration registrations[] = {
     {"spec_register_access", test_spec_register_access},
     {"spec_register_fields", test_spec_register_fields},
@@ -1138,6 +1288,10 @@ const TestRegistration registrations[] = {
     {"spec_irq_per_job", test_spec_irq_per_job},
     {"spec_abort_waiting_room", test_spec_abort_waiting_room},
     {"spec_halt_quiescence", test_spec_halt_quiescence},
+    {"spec_output_wrap", test_spec_output_wrap},
+    {"spec_array_ends", test_spec_array_ends},
+    {"spec_log_irq_drops", test_spec_log_irq_drops},
+    {"spec_halt_record_count", test_spec_halt_record_count},
 };
 
 }  // namespace

@@ -53,6 +53,7 @@ module mk_job_engine_completion
   logic [1:0] response_flags[MAX_COMPLETION_WRITES];
   logic response_accept;
   logic response_error;
+  logic response_failed;
 
   logic ring_log_valid;
   log_entry_t ring_log;
@@ -141,6 +142,7 @@ module mk_job_engine_completion
       job_failed <= 1'b0;
       queue_halted <= 1'b0;
       halted <= 1'b0;
+      response_failed <= 1'b0;
     end else begin
       job_completed <= 1'b0;
       job_failed <= 1'b0;
@@ -148,9 +150,14 @@ module mk_job_engine_completion
       if (enable_rise) begin
         complete_tail <= '0;
         halted <= 1'b0;
+        response_failed <= 1'b0;
       end else begin
         if (fetch_error || response_error) halted <= 1'b1;
-        if (response_accept && !halted && !completion_write.bresp[1]) begin
+        if (response_accept && completion_write.bresp[1]) response_failed <= 1'b1;
+
+        // A record issued before a halt and answered without error counts, as it is in the ring,
+        // but none counts behind a record whose write failed.
+        if (response_accept && !response_failed && !completion_write.bresp[1]) begin
           complete_tail <= complete_tail + 1'b1;
           job_completed <= response_flags[response_read_pointer][0];
           job_failed <= response_flags[response_read_pointer][1];
