@@ -60,8 +60,12 @@ Env::Env(Harness& harness) : h(harness), model(harness.memory) {
     if (scatter != scatter_jobs_.end()) scatter->second.end_cycle = cycle;
     if (current_scatter_ == static_cast<int64_t>(seq)) current_scatter_ = -1;
     if (!is_scatter(seq) || !alternatives_.at(seq).front().scatter.active) return;
+    // the job behind may already read its rows, since it starts when this record is queued
     const size_t writes = h.row_write[0].outstanding() + h.row_write[1].outstanding();
-    const size_t reads = h.row[0].outstanding() + h.row[1].outstanding();
+    size_t reads = 0;
+    for (const auto& port : tracked_reads_)
+      for (const auto& queue : port)
+        for (const TrackedRead& tracked : queue) reads += tracked.seq == static_cast<int64_t>(seq);
     if (writes || reads || !split_rows_[0].empty() || !split_rows_[1].empty())
       fail(format("completion of scatter-add job %u issued with %zu row writes and %zu row reads outstanding and %zu "
                   "rows half written", seq, writes, reads, split_rows_[0].size() + split_rows_[1].size()));

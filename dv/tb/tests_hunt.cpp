@@ -1117,6 +1117,55 @@ void test_hunt_queue_abort_unfetched(Env& env) {
   env.h.control_read.on_request = read_hook;
 }
 
+// The two cases in which row traffic and record addresses disagree about the running job: a
+// scatter-add job aborted before its start while a gather job behind it reads rows ahead of its
+// record, and a scatter-add job that runs while an earlier record waits for room in the completion
+// ring.
+void test_hunt_scatter_attribution(Env& env) {
+  const char* name = "hunt_scatter_attribution";
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "long")));
+  start(env, false, 4, 1);
+  const Table gather = env.create_table(830, 2000, 64, mk::kFp16);
+  const Table training = env.create_table(831, 300, 32, mk::kFp32);
+  const Table spare = env.create_table(832, 300, 32, mk::kBf16);
+
+  // a long gather job, the scatter-add job behind it aborted while it waits, and gather jobs after
+  for (int round = 0; round < 3; round++) {
+    env.post(env.build_job(spec_for(gather, env.random_bags(40, 10, 30, gather.rows()))));
+    const uint32_t victim = env.post(env.build_job(scatter_spec(training, env.random_bags(20, 1, 10, training.rows()))));
+    for (int job = 0; job < 2; job++) env.post(env.build_job(spec_for(gather, env.random_bags(30, 5, 20, gather.rows()))));
+    env.ring();
+    env.h.run(env.h.rng.range(50, 400));
+    const AbortResult result = env.abort_job(victim);
+    if (result.outcome != reg::kAbortTaken && result.outcome != reg::kAbortHeld)
+      fail(format("%s: abort of the waiting scatter-add job %u answered %u", name, victim, result.outcome));
+    run_and_check(env);
+    expect_status(env, victim, mk::kStatusAborted);
+  }
+
+  // two records fill the ring, an invalid job's record waits for room, and the scatter-add job behind
+  // it runs meanwhile
+  for (int round = 0; round < 2; round++) {
+    env.auto_consume = false;
+    for (int job = 0; job < 2; job++) env.post(env.build_job(spec_for(gather, env.random_bags(6, 1, 6, gather.rows()))));
+    mk::JobDescriptor invalid = env.build_job(spec_for(spare, env.random_bags(4, 1, 4, spare.rows())));
+    invalid.index_base += 2;
+    const uint32_t waiting = env.post(invalid);
+    const uint32_t scatter = env.post(env.build_job(scatter_spec(training, env.random_bags(24, 1, 10, training.rows()))));
+    const uint64_t written = env.rows_written();
+    env.ring();
+    env.h.run_until([&] { return env.rows_written() > written && rows_in_flight(env) == 0; }, 400000,
+                    "the scatter-add job's rows behind the waiting record");
+    if (env.record_count() > waiting)
+      fail(format("%s: record %u written although the ring was full", name, waiting));
+    env.auto_consume = true;
+    run_and_check(env);
+    expect_status(env, waiting, mk::kStatusInvalid);
+    expect_status(env, scatter, mk::kStatusOk);
+  }
+  printf("%s: %u jobs\n", name, env.posted());
+}
+
 const TestRegistration registrations[] = {
     {"hunt_abort_mix", test_hunt_abort_mix},
     {"hunt_qchannel_traffic", test_hunt_qchannel_traffic},
@@ -1128,6 +1177,7 @@ const TestRegistration registrations[] = {
     {"hunt_abort_output", test_hunt_abort_output},
     {"hunt_held_abort_ring", test_hunt_held_abort_ring},
     {"hunt_queue_abort_unfetched", test_hunt_queue_abort_unfetched},
+    {"hunt_scatter_attribution", test_hunt_scatter_attribution},
 };
 
 }  // namespace
