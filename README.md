@@ -62,8 +62,9 @@ known issues.
   followers take reorder-buffer entries like reads, so results never depend
   on hits, misses or memory timing.
 - Clock gating of every unit but the register block and the power controller,
-  of every lane group, of the output writer's dividers outside mean bags and
-  of the table descriptor RAM, SRAMs enabled only on an access, drains that
+  of every lane group, of the output writer's dividers outside mean bags, of
+  each port's update table and row writer outside scatter-add jobs and of the
+  table descriptor RAM, SRAMs enabled only on an access, drains that
   read only the accumulator tiles a bag wrote, and cache ways powered down by
   the way mask.
 - Empty bags go from the index streamer straight to the output writer, which
@@ -182,6 +183,15 @@ data beat, measured on seed 1.
 | the same at 0 to 4 cycles (`perf_empty_bags_fast`) | 16,062 | 20,600 |
 | 1,500 empty bags among 699 bags of 2,900 rows (`perf_empty_bags_mixed`) | 21,145 | 25,339 |
 
+The output-address figure counts the output write addresses accepted on the
+control manager over the cycles from the first to the last, at 0 to 4 cycles
+of latency.
+
+| output-address case (test in `make test`) | addresses a cycle | bound |
+|---|---|---|
+| 3,000 bags of one FP32 row of dimension 8, each vector one 32-byte beat (`perf_single_beat_outputs`) | 0.500, one bag every two cycles from the index streamer | at least 0.45 |
+| the same with every vector split at a 4 KB boundary into two single-beat bursts (`perf_split_outputs`) | 1.000 (6,000 addresses in 6,003 cycles) | at least 0.90 |
+
 The power figures were measured on the netlist of `make synth` (3,827,116
 cells, with the reorder buffer's write stage). `make power` cuts the netlist into parts of at most 400,000 cells along
 its hierarchy and runs OpenSTA `report_power` at the slow corner on one part at
@@ -279,22 +289,21 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | No top-level test has run on a synthesized netlist, which the requirements ask of a release. `make gate_synth` on the 3.83-million-cell netlist of `make synth` stopped after 99 s, when the Icarus compiler reached its 14 GiB address-space limit before any simulation. The unit testbenches and the reset from X ran on the four routed unit netlists (`make gate`). The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
-| Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time and proof limits | The reorder-buffer design is read and prepared once per run (`build rob_tags prepare`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. The update-table design is prepared likewise (`build update_table prepare`, 3 s). Each task has its own sby work folder and status database, because tasks started together under one `--prefix` shared a database that a task started with `-f` deleted, which failed a task with a disk I/O error in two of four runs of the update-table proof. `python3 dv/run_tests.py --jobs 2 --tests formal` passed all 40 entries in 1,621 s of wall time at a load of 9 to 20. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time, 2,130 s of it in the reorder-buffer tasks (longest 347 s, `formal_tracker_bursts`) and 85 s in the twelve update-table tasks. `make formal` alone on 8 cores was not timed (about 6 minutes expected). Each reorder-buffer task has 1,500 s of wall time. In a clean-clone `make ci` beside a unit layout and other builds (load average about 20), `formal_tracker_bursts` and `formal_entry_queue` ran past the earlier limit of 840 s and failed, while the quiet clean-clone `make ci` took at most 266 s for any task. |
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer and control manager changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address only into an empty address slice. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before this change and were not repeated. Output addresses still go out at one every two cycles, and the throughput tests give the same cycle counts. |
-| Scatter-add reads in the environment | The environment takes every row read after the last record's address as the next scatter-add job's. A scatter-add job aborted before it starts with jobs running behind it, or one that runs while an earlier record waits for room in the completion ring, gives false failures, so `hunt_abort_mix` waits before such aborts (`+unguarded` reproduces the first case). Whether a record whose write was answered after the queue halted counts in `CQ_TAIL` is not stated, and `hunt_held_abort_ring` consumes no record while the queue can halt. |
+| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | `make ci` time | Three clean-clone `.ci/run`s of the tree with 350 entries took 1,823 s, 1,807 s and 1,616 s, so the 30-minute aim is met only with little margin and was missed by 23 s and 7 s. The 37 top-level tests added since the runs of 1,521 s and 1,604 s add 558 s of job time, and the job time of the whole run is 12,834 s, so 8 slots cannot finish before about 1,604 s. M50's copy still builds the whole top-level harness without coverage (601 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
-| End of a scatter-add job at the ports | A scatter-add job starts when no other job holds a slot, that is when the records ahead are queued, which is not visible at the ports. The harness takes the completion record's write address handshake as the end of a job. |
+| Start and end of a scatter-add job at the ports | A scatter-add job starts when every job ahead of it has committed, and no job starts behind it until its record is queued, neither of which is visible at the ports. The environment gives a scatter-add job the row traffic from its first array read to the first array read of another job or its own completion record's write address, so it relies on the jobs' arrays not sharing a 32-byte beat. |
 | Checks of the scatter-add rulings | The environment checks `COUNT_STALLS` of scatter-add jobs only against an upper bound (cycles in which a port could wait), and a lower bound only in `open_scatter_stalls`. The check that no read error answered after an abort is logged counts the two bursts of a row split at 4 KB as two reads, so such a row could log twice unnoticed, and it is skipped when the harness knows no abort time (no software abort and the aborting entry not read by the abort watch). No random test gets an error response after an abort, so the rule is exercised by `open_scatter_abort_read_log` alone. |
 | Aborts by the abort rule at the row ports | The specification gives no cycle for an abort by the abort rule, only that no first row-write burst follows the APB read that returns its log entry. The testbench checks exactly that, popping the log while such a scatter-add job runs. |
 | Single-beat rows at 85% to 92% data cycles | 256 reorder-buffer entries against an entry's hold time (latency, about eight cycles of pipeline, and queueing on R when the latency varies) hold the whole-run figure below the design review's 93% budget at 264 cycles. There is no target for this case. |
+| Single-beat output vectors at one bag every two cycles | The control manager takes an output address in every cycle (`perf_split_outputs`), but the index streamer forms at most one bag every two cycles, so bags of one FP32 row of dimension 8 are written at 0.5 addresses a cycle (`perf_single_beat_outputs`), half the channel. There is no target for this case. |
 | Pipeline model reduced | `pipeline.m` models port 0 only and consumes a row in the step that releases it, so no model checks ties between the two ports and their shared pending lines. The cache unit testbench covers them. |
 | Fill starvation and same-bank hits seen only through cover points | `fill_starvation` and `hit_fill_one_bank` reach the guard and the case, as the coverage check shows, but the ports cannot show that a fill waited. |
 | Reads of rows already in the reorder buffer after an abort | A row that holds a reorder-buffer entry when its job is aborted, and whose read waits for `arready` or a cache lookup, is still read, as the specification states. |
