@@ -199,8 +199,8 @@ arrays and writes output vectors and completion records.
      - Up to 16 beats of 32 bytes, ``wstrb`` covering exactly the output bytes.
 
 Array reads cover only the 32-byte beats that hold entries the job uses: the
-offsets 0 to ``BAGS``, and the index and weight entries from the position of
-the first offset up to the largest offset read. No beat past the end of an
+offsets 0 to ``BAGS``, and the index and weight entries at the positions from
+the first offset to below the largest offset read. No beat past the end of an
 array is read, and a job that ends early reads less.
 
 Reads on one ID return in order. Up to 128 output bursts can be awaiting their
