@@ -71,8 +71,6 @@ void test_hunt_abort_mix(Env& env) {
   const char* name = "hunt_abort_mix";
   env.h.set_knobs(knobs_for(latency_for(env)));
   const bool errors = env.h.options.has("errors");
-  // +unguarded leaves out the waits and limits below that keep the environment's attribution right
-  const bool guarded = !env.h.options.has("unguarded");
   start(env, env.h.rng.chance(50), static_cast<uint32_t>(env.h.rng.range(2, 5)),
         static_cast<uint32_t>(env.h.rng.range(1, 5)));
 
@@ -100,8 +98,6 @@ void test_hunt_abort_mix(Env& env) {
   for (uint32_t batch = 0; batch < batches; batch++) {
     std::set<uint32_t> closed;
     std::vector<uint32_t> batch_seqs;
-    // The environment tells a scatter-add job's reads from an earlier job's only once every earlier
-    // record address is out, so a batch whose completion ring stays full has no scatter-add job.
     const bool paused = env.h.rng.chance(25);
     auto post_some = [&](uint32_t count) {
       for (uint32_t j = 0; j < count; j++) {
@@ -110,7 +106,7 @@ void test_hunt_abort_mix(Env& env) {
           if (!closed.count(tables[t].index)) open.push_back(t);
         if (open.empty()) return;
         const Table& table = tables[open[env.h.rng.range(0, open.size() - 1)]];
-        const bool scatter = !(paused && guarded) && is_scatter_format(table.format()) && env.h.rng.chance(45);
+        const bool scatter = is_scatter_format(table.format()) && env.h.rng.chance(45);
         JobSpec spec = random_job(env, table, scatter, 4);
         spec.abort_rule = errors && env.h.rng.chance(25);
         if (scatter) {
@@ -138,19 +134,13 @@ void test_hunt_abort_mix(Env& env) {
             },
             20000, "row writes before the abort");
       }
-      // The environment takes every row read after the previous record address as the next
-      // scatter-add job's, so the records of the jobs that a queue abort ends are waited for before
-      // more jobs are posted, and a scatter-add job is aborted only once the jobs ahead of it are out.
       if (env.h.rng.chance(15)) {
         env.abort_queue();
         queue_aborts++;
-        if (!paused && guarded) env.wait_all();
         return;
       }
       const uint32_t first = batch_seqs.empty() ? env.posted() : batch_seqs.front();
       const uint32_t victim = static_cast<uint32_t>(env.h.rng.range(first, env.posted() + 1));
-      if (guarded && victim < env.posted() && env.is_scatter(victim))
-        env.h.run_until([&] { return env.record_count() >= victim; }, 400000, "the records ahead of a scatter-add job");
       const AbortResult result = env.abort_job(victim);
       taken += result.outcome == reg::kAbortTaken;
       held += result.outcome == reg::kAbortHeld;
@@ -1015,9 +1005,6 @@ void test_hunt_held_abort_ring(Env& env) {
     range.size = 4;
     env.h.errors.push_back(range);
     env.halted = true;
-
-    // a record acknowledged after the halt is not counted in CQ_TAIL, so none is consumed meanwhile
-    env.auto_consume = false;
     env.ring();
 
     // four aborts held for the last descriptors, which the halted queue never fetches
@@ -1042,7 +1029,6 @@ void test_hunt_held_abort_ring(Env& env) {
     if (env.read(reg::kStatus) & reg::kStatusHeldFull) fail(format("%s: HELD_FULL set with the ring disabled", name));
     env.write(reg::kIrqStatus, reg::kIrqAll);
     env.enable_ring();
-    env.auto_consume = true;
     printf("%s: round %u: descriptor %u failed, %u aborts held\n", name, round, failing, held);
     if (held == 0) fail(format("%s: no abort was held", name));
 
@@ -1131,6 +1117,55 @@ void test_hunt_queue_abort_unfetched(Env& env) {
   env.h.control_read.on_request = read_hook;
 }
 
+// The two cases in which row traffic and record addresses disagree about the running job: a
+// scatter-add job aborted before its start while a gather job behind it reads rows ahead of its
+// record, and a scatter-add job that runs while an earlier record waits for room in the completion
+// ring.
+void test_hunt_scatter_attribution(Env& env) {
+  const char* name = "hunt_scatter_attribution";
+  env.h.set_knobs(knobs_for(env.h.options.get("latency", "long")));
+  start(env, false, 4, 1);
+  const Table gather = env.create_table(830, 2000, 64, mk::kFp16);
+  const Table training = env.create_table(831, 300, 32, mk::kFp32);
+  const Table spare = env.create_table(832, 300, 32, mk::kBf16);
+
+  // a long gather job, the scatter-add job behind it aborted while it waits, and gather jobs after
+  for (int round = 0; round < 3; round++) {
+    env.post(env.build_job(spec_for(gather, env.random_bags(40, 10, 30, gather.rows()))));
+    const uint32_t victim = env.post(env.build_job(scatter_spec(training, env.random_bags(20, 1, 10, training.rows()))));
+    for (int job = 0; job < 2; job++) env.post(env.build_job(spec_for(gather, env.random_bags(30, 5, 20, gather.rows()))));
+    env.ring();
+    env.h.run(env.h.rng.range(50, 400));
+    const AbortResult result = env.abort_job(victim);
+    if (result.outcome != reg::kAbortTaken && result.outcome != reg::kAbortHeld)
+      fail(format("%s: abort of the waiting scatter-add job %u answered %u", name, victim, result.outcome));
+    run_and_check(env);
+    expect_status(env, victim, mk::kStatusAborted);
+  }
+
+  // two records fill the ring, an invalid job's record waits for room, and the scatter-add job behind
+  // it runs meanwhile
+  for (int round = 0; round < 2; round++) {
+    env.auto_consume = false;
+    for (int job = 0; job < 2; job++) env.post(env.build_job(spec_for(gather, env.random_bags(6, 1, 6, gather.rows()))));
+    mk::JobDescriptor invalid = env.build_job(spec_for(spare, env.random_bags(4, 1, 4, spare.rows())));
+    invalid.index_base += 2;
+    const uint32_t waiting = env.post(invalid);
+    const uint32_t scatter = env.post(env.build_job(scatter_spec(training, env.random_bags(24, 1, 10, training.rows()))));
+    const uint64_t written = env.rows_written();
+    env.ring();
+    env.h.run_until([&] { return env.rows_written() > written && rows_in_flight(env) == 0; }, 400000,
+                    "the scatter-add job's rows behind the waiting record");
+    if (env.record_count() > waiting)
+      fail(format("%s: record %u written although the ring was full", name, waiting));
+    env.auto_consume = true;
+    run_and_check(env);
+    expect_status(env, waiting, mk::kStatusInvalid);
+    expect_status(env, scatter, mk::kStatusOk);
+  }
+  printf("%s: %u jobs\n", name, env.posted());
+}
+
 const TestRegistration registrations[] = {
     {"hunt_abort_mix", test_hunt_abort_mix},
     {"hunt_qchannel_traffic", test_hunt_qchannel_traffic},
@@ -1142,6 +1177,7 @@ const TestRegistration registrations[] = {
     {"hunt_abort_output", test_hunt_abort_output},
     {"hunt_held_abort_ring", test_hunt_held_abort_ring},
     {"hunt_queue_abort_unfetched", test_hunt_queue_abort_unfetched},
+    {"hunt_scatter_attribution", test_hunt_scatter_attribution},
 };
 
 }  // namespace
