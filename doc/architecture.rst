@@ -396,8 +396,9 @@ token that writes the spill of an unaligned vector is issued only when the
 vector spills. The address side offers the next burst's address straight
 from the current bag and decides the burst when the address is accepted, so an
 offer whose job has just been aborted is withdrawn. The control manager accepts
-an output address only into an empty address slice, so no address of an
-aborted job waits there after the abort. The address side keeps up to 128
+an output address only when its address slice is empty or the held address is
+accepted at the pins in that cycle, so no address of an aborted job waits
+there after the abort and addresses still go out one a cycle. The address side keeps up to 128
 bursts awaiting their responses. Each burst's address is held in a 128 x 43-bit RAM, read only
 to log an error response. The writer counts write responses per bag and
 reports a bag once all its writes are acknowledged. An empty bag is written as

@@ -128,8 +128,8 @@ module mk_out_writer_axi
   end
 
   // An address is offered from the bag state and its burst decided at the handshake, so the offer
-  // falls as soon as its job shows aborted. The control manager takes it only into an empty slice,
-  // so no address of an aborted job waits there after the abort. The next bag loads as the last
+  // falls as soon as its job shows aborted. The control manager takes it only into a slice that is
+  // empty or sends its address, so none of an aborted job waits there. The next bag loads as the last
   // burst of a bag is decided.
   assign burst_room = !burst_full;
   assign response_room = !response_full;
