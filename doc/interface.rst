@@ -1210,7 +1210,9 @@ positions are not consecutive (unsorted input) gets one step per run, applied
 in position order.
 
 A position contributes unless its bag number is at or beyond ``BAGS`` or the
-read of its gradient vector returns SLVERR or DECERR. A position that does not
+read of its gradient vector returns SLVERR or DECERR. A position whose index
+is out of range is removed whatever its bag number, and is logged with code 1
+only. A position that does not
 contribute stays in its run and does not split it.
 
 Arithmetic
