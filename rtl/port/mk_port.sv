@@ -123,7 +123,7 @@ module mk_port
 
   always_comb begin
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-      write_slots[slot] = jobs.active[slot] && jobs.job[slot].scatter;
+      write_slots[slot] = jobs.active[slot] && writes_rows(jobs.job[slot]);
     end
   end
 

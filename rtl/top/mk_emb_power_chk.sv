@@ -242,7 +242,7 @@ module mk_emb_power_chk
   logic gather_only;
 
   always_comb begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) slot_scatter[slot] = slot_job[slot].scatter;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) slot_scatter[slot] = writes_rows(slot_job[slot]);
   end
 
   assign gather_only = slot_active != '0 && (slot_active & slot_scatter) == '0;
