@@ -1258,6 +1258,36 @@ module tb_update_table #(
     finish_run_phase(name, count);
   endtask
 
+  // reset with runs in flight, then a new adagrad job from the first cycle after reset
+  task automatic phase_run_reset();
+    int dim = pick(8, MAX_DIM);
+    int count = 0;
+    start_run_phase(pick(0, JOB_SLOTS - 1), dim);
+    set_knobs(pick(50, 100), pick(30, 100), pick(30, 100), pick(30, 100), 100, 1, 200);
+    for (int r = pick(10, 40); r > 0; r--) add_run(pick(0, 6), pick(1, 4), 10);
+    add_end();
+    repeat (pick(20, 400)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    for (int s = 0; s < JOB_SLOTS; s++) slot_aborted[s] = 1'b0;
+    start_run_phase(pick(0, JOB_SLOTS - 1), dim);
+    set_knobs(100, 100, 100, 100, 100, 1, 20);
+    for (int r = pick(2, 20); r > 0; r--) begin
+      add_run(pick(0, 6), pick(1, 4), 10);
+      count++;
+    end
+    add_end();
+    presenting = 1'b1;
+    launch_in_reset = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    launch_in_reset = 1'b0;
+    rst_n = 1'b1;
+    if (busy) $fatal(1, "busy after reset");
+    finish_run_phase("runs after reset", count);
+  endtask
+
   task automatic reset_pulse();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1320,6 +1350,7 @@ module tb_update_table #(
     phase_run_random($sformatf("runs of many rows %0d", i), 100000, 6, 10, 1'b0, pick(8, MAX_DIM));
     for (int i = 0; i < 8; i++)
     phase_run_random($sformatf("runs aborted %0d", i), pick(1, 20), 5, 20, 1'b1, pick(8, MAX_DIM));
+    phase_run_reset();
     phase_empty_job();
     if (runs_total == 0 || run_waits_total == 0) begin
       $fatal(1, "run cases not reached: %0d runs, %0d waits", runs_total, run_waits_total);
