@@ -44,7 +44,9 @@ module mk_update_table_chk
     input logic [DESTINATION_COUNT-1:0] age_candidates,
     input logic request_adagrad,
     input logic queue_push,
-    input row_request_t queue_push_request,
+    input entry_kind_e queue_push_kind,
+    input destination_t queue_push_destination,
+    input logic queue_push_last,
     input logic [DESTINATION_COUNT-1:0] destination_held
 );
 
@@ -397,8 +399,8 @@ module mk_update_table_chk
   destination_t push_destination;
   entry_kind_e push_kind;
 
-  assign push_destination = queue_push_request.scatter.destination;
-  assign push_kind = queue_push_request.scatter.kind;
+  assign push_destination = queue_push_destination;
+  assign push_kind = queue_push_kind;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_done) begin
@@ -410,7 +412,7 @@ module mk_update_table_chk
       run_destination <= push_destination;
     end else if (queue_push && push_kind == ENTRY_PARK) begin
       expect_park <= 1'b0;
-    end else if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row) begin
+    end else if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last) begin
       run_open <= 1'b0;
     end
   end
@@ -423,9 +425,9 @@ module mk_update_table_chk
       end else begin
         if (queue_push && push_destination == destination_t'(d)) begin
           if (push_kind == ENTRY_MOMENTUM) run_ended[d] <= 1'b0;
-          if (push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row) run_ended[d] <= 1'b1;
+          if (push_kind == ENTRY_RUN_GRADIENT && queue_push_last) run_ended[d] <= 1'b1;
         end
-        if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_request.last_row &&
+        if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last &&
             push_destination == destination_t'(d)) begin
           held[d] <= 1'b1;
         end else if (written_valid && run_writing[written_closing] &&
@@ -580,6 +582,8 @@ bind mk_update_table mk_update_table_chk #(
     .age_candidates(u_age.candidates),
     .request_adagrad(jobs.job[row.request.slot].adagrad),
     .queue_push(u_queue.push),
-    .queue_push_request(u_queue.push_data),
+    .queue_push_kind(push_request.scatter.kind),
+    .queue_push_destination(push_request.scatter.destination),
+    .queue_push_last(push_request.last_row),
     .destination_held(destination_held)
 );
