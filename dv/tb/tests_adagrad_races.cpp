@@ -1,9 +1,7 @@
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
 #include <functional>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "adagrad.h"
@@ -19,7 +17,7 @@ constexpr uint64_t kPage = 4096;
 constexpr uint32_t kF32SignallingNan = 0x7F800001u;
 constexpr uint32_t kF32NegativeSignallingNan = 0xFF800042u;
 constexpr uint16_t kBf16SignallingNan = 0x7F81u;
-// a held write response, long against every run's own latency and well inside the watchdog
+// a held write response, long against a run's own latency and well inside the watchdog
 constexpr int64_t kHeld = 3000;
 
 std::vector<uint64_t> port_rows(uint32_t port, size_t count, uint64_t first = 0) {
@@ -58,7 +56,7 @@ void expect_flagged(Env& env, uint32_t seq, uint32_t flagged, const char* name) 
     fail(format("%s: job %u FLAGGED_ROWS %u, expected %u", name, seq, env.record(seq).flagged_rows, flagged));
 }
 
-// a job that completes before its stimulus was reached fails its record check first, if that is the cause
+// a job that ends before the stimulus is reached shows why in its record check
 void wait_for(Env& env, Adagrad& adagrad, uint32_t seq, const std::function<bool()>& reached, const char* what,
               const char* name) {
   env.h.run_until([&] { return reached() || env.record_count() > seq; }, 400000, what);
@@ -242,7 +240,7 @@ class RunOrder {
     fail(format("%s: row %llu is not watched", name_, (unsigned long long)index));
   }
 
-  // every run read once, and every run that writes written once and answered
+  // every run read once, every writing run written once and answered
   void check() const {
     for (const Row& row : rows_) {
       const size_t runs = row.writes.size();
@@ -326,7 +324,7 @@ class RunOrder {
   std::vector<Row> rows_;
 };
 
-// the i-th write of a watched row or momentum, counted at its address handshake
+// a row or momentum write of the first run of a watched row, counted at its address handshake
 bool first_run_write(const RunOrder::Row& row, int port, const RowWriteBurst& burst) {
   if (row.is_momentum(port, burst.address, burst.beats)) return row.momentum_addresses.size() == 1;
   return row.is_row(port, burst.address) && row.row_addresses.size() == 1;
@@ -334,7 +332,7 @@ bool first_run_write(const RunOrder::Row& row, int port, const RowWriteBurst& bu
 
 const Table& shaped_table(const std::vector<Table>& tables, int round) { return tables[round % tables.size()]; }
 
-// three shapes: FP32 over whole beats, FP16 of two beats, BF16 rows of 16 bytes that share beats
+// FP32 rows of four beats, FP16 rows of two, BF16 rows of 16 bytes sharing beats
 std::vector<Table> shapes(Env& env, Adagrad& adagrad, uint32_t first_index) {
   return {adagrad_table(env, adagrad, first_index, 64, 64, mk::kFp32),
           adagrad_table(env, adagrad, first_index + 1, 64, 64, mk::kFp16),
@@ -629,7 +627,6 @@ void test_r4_no_contribution(Env& env) {
 
 // R5
 
-// Both writes of the first run of r are answered late, and the second run must wait for both.
 void test_r5_held_responses(Env& env) {
   const char* name = "adagrad_r5_held_responses";
   start(env);
@@ -806,7 +803,7 @@ void test_rsr_long_runs(Env& env) {
 
 // unsorted jobs
 
-// Rows on both ports with a momentum beat each, so that every row's runs can be watched.
+// one row per momentum beat, alternating ports
 std::vector<uint64_t> spread_rows(size_t count) {
   std::vector<uint64_t> rows;
   for (uint64_t beat = 1; rows.size() < count; beat++) rows.push_back(beat_rows(beat & 1, 16 * beat, 1).front());
