@@ -341,37 +341,55 @@ std::vector<Table> shapes(Env& env, Adagrad& adagrad, uint32_t first_index) {
 
 // R1
 
-// The first run's row write is answered at once and its momentum write is answered late, so only the
-// momentum response can end the second run's wait.
+// The first run's row write is answered at once and its momentum write late, so only the momentum
+// response can end the second run's wait. In the second half the momentum write's address is held
+// instead, so that the momentum is not even issued when the row is answered.
 void test_r1_momentum_response(Env& env) {
   const char* name = "adagrad_r1_momentum_response";
   start(env);
   Adagrad adagrad(env);
   const std::vector<Table> tables = shapes(env, adagrad, 600);
-  for (int round = 0; round < 6; round++) {
+  for (int round = 0; round < 12; round++) {
+    const bool address_held = round >= 6;
     const uint32_t port = round & 1;
     const Table& table = shaped_table(tables, round / 2);
-    const uint64_t r = port_rows(port, 8, 16)[round];
-    const uint64_t s = port_rows(1 - port, 8, 16)[round];
+    const uint64_t r = port_rows(port, 12, 16)[round];
+    const uint64_t s = port_rows(1 - port, 12, 16)[round];
     AdagradSpec spec = Adagrad::spec_for(table, {r, r, r, s, r}, 5);
     spec.pooling = round % 3 == 1 ? mk::kWeightedSum : mk::kSum;
     const uint32_t seq = adagrad.post(adagrad.build(spec));
     expect_runs(adagrad, seq, 3, name);
     RunOrder order(env, seq, {r, s}, name);
     const RunOrder::Row& watched = order.row(r);
+    RowWriteSubordinate& write = env.h.row_write[port];
+    Taps taps(env);
+    taps.address = [&](int at, const RowWriteBurst& burst, uint64_t) {
+      if (address_held && first_run_write(watched, at, burst) && burst.address == watched.lines.back())
+        write.hold_address = true;
+    };
     ResponseLatency latency(env, [&](int at, const RowWriteBurst& burst) -> int64_t {
       if (!first_run_write(watched, at, burst)) return -1;
-      return watched.is_momentum(at, burst.address, burst.beats) ? kHeld : 0;
+      if (!watched.is_momentum(at, burst.address, burst.beats)) return 0;
+      return address_held ? -1 : kHeld;
     });
     env.ring();
+    if (address_held) {
+      wait_for(env, adagrad, seq, [&] { return !watched.row_responses.empty(); }, "the first row write's response",
+               name);
+      env.h.run(kHeld);
+      write.hold_address = false;
+    }
     finish(env, adagrad, name);
     order.report();
     order.check();
     expect_status(env, seq, mk::kStatusOk);
-    if (watched.row_responses.front() >= watched.momentum_responses.front())
-      fail(format("%s: row %llu's first row write was answered in cycle %llu, not ahead of its momentum write in "
-                  "cycle %llu", name, (unsigned long long)r, (unsigned long long)watched.row_responses.front(),
-                  (unsigned long long)watched.momentum_responses.front()));
+    const uint64_t momentum_done = watched.momentum_responses.front();
+    const uint64_t row_done = watched.row_responses.front();
+    if (row_done >= momentum_done || (address_held && watched.momentum_addresses.front() <= row_done))
+      fail(format("%s: row %llu's first row write was answered in cycle %llu, not ahead of its momentum write's "
+                  "address in cycle %llu and response in cycle %llu", name, (unsigned long long)r,
+                  (unsigned long long)row_done, (unsigned long long)watched.momentum_addresses.front(),
+                  (unsigned long long)momentum_done));
   }
 }
 
@@ -632,13 +650,16 @@ void test_r5_held_responses(Env& env) {
   start(env);
   Adagrad adagrad(env);
   const std::vector<Table> tables = shapes(env, adagrad, 640);
-  for (int round = 0; round < 6; round++) {
+  for (int round = 0; round < 12; round++) {
+    // in the second half only the row write is late, which lets the momentum be answered first where
+    // the two writes have different IDs
+    const bool row_late = round >= 6;
     const uint32_t port = round & 1;
     const Table& table = shaped_table(tables, round / 2);
-    const uint64_t r = port_rows(port, 8, 24)[round];
-    const uint64_t s = port_rows(1 - port, 8, 24)[round];
+    const uint64_t r = port_rows(port, 12, 24)[round];
+    const uint64_t s = port_rows(1 - port, 12, 24)[round];
     const std::vector<uint64_t> indices =
-        round < 3 ? std::vector<uint64_t>{r, s, r} : std::vector<uint64_t>{r, r, s, r, r};
+        round % 6 < 3 ? std::vector<uint64_t>{r, s, r} : std::vector<uint64_t>{r, r, s, r, r};
     AdagradSpec spec = Adagrad::spec_for(table, indices, static_cast<uint32_t>(indices.size()));
     spec.pooling = round % 2 ? mk::kWeightedSum : mk::kSum;
     const uint32_t seq = adagrad.post(adagrad.build(spec));
@@ -646,7 +667,9 @@ void test_r5_held_responses(Env& env) {
     RunOrder order(env, seq, {r, s}, name);
     const RunOrder::Row& watched = order.row(r);
     ResponseLatency latency(env, [&](int at, const RowWriteBurst& burst) -> int64_t {
-      return first_run_write(watched, at, burst) ? kHeld : -1;
+      if (!first_run_write(watched, at, burst)) return -1;
+      if (!row_late) return kHeld;
+      return watched.is_momentum(at, burst.address, burst.beats) ? 0 : kHeld;
     });
     env.ring();
     finish(env, adagrad, name);
