@@ -1,9 +1,7 @@
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
 #include <functional>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "adagrad.h"
@@ -19,7 +17,7 @@ constexpr uint64_t kPage = 4096;
 constexpr uint32_t kF32SignallingNan = 0x7F800001u;
 constexpr uint32_t kF32NegativeSignallingNan = 0xFF800042u;
 constexpr uint16_t kBf16SignallingNan = 0x7F81u;
-// a held write response, long against every run's own latency and well inside the watchdog
+// a held write response, long against a run's own latency and well inside the watchdog
 constexpr int64_t kHeld = 3000;
 
 std::vector<uint64_t> port_rows(uint32_t port, size_t count, uint64_t first = 0) {
@@ -58,7 +56,7 @@ void expect_flagged(Env& env, uint32_t seq, uint32_t flagged, const char* name) 
     fail(format("%s: job %u FLAGGED_ROWS %u, expected %u", name, seq, env.record(seq).flagged_rows, flagged));
 }
 
-// a job that completes before its stimulus was reached fails its record check first, if that is the cause
+// a job that ends before the stimulus is reached shows why in its record check
 void wait_for(Env& env, Adagrad& adagrad, uint32_t seq, const std::function<bool()>& reached, const char* what,
               const char* name) {
   env.h.run_until([&] { return reached() || env.record_count() > seq; }, 400000, what);
@@ -242,7 +240,7 @@ class RunOrder {
     fail(format("%s: row %llu is not watched", name_, (unsigned long long)index));
   }
 
-  // every run read once, and every run that writes written once and answered
+  // every run read once, every writing run written once and answered
   void check() const {
     for (const Row& row : rows_) {
       const size_t runs = row.writes.size();
@@ -326,7 +324,7 @@ class RunOrder {
   std::vector<Row> rows_;
 };
 
-// the i-th write of a watched row or momentum, counted at its address handshake
+// a row or momentum write of the first run of a watched row, counted at its address handshake
 bool first_run_write(const RunOrder::Row& row, int port, const RowWriteBurst& burst) {
   if (row.is_momentum(port, burst.address, burst.beats)) return row.momentum_addresses.size() == 1;
   return row.is_row(port, burst.address) && row.row_addresses.size() == 1;
@@ -334,7 +332,7 @@ bool first_run_write(const RunOrder::Row& row, int port, const RowWriteBurst& bu
 
 const Table& shaped_table(const std::vector<Table>& tables, int round) { return tables[round % tables.size()]; }
 
-// three shapes: FP32 over whole beats, FP16 of two beats, BF16 rows of 16 bytes that share beats
+// FP32 rows of four beats, FP16 rows of two, BF16 rows of 16 bytes sharing beats
 std::vector<Table> shapes(Env& env, Adagrad& adagrad, uint32_t first_index) {
   return {adagrad_table(env, adagrad, first_index, 64, 64, mk::kFp32),
           adagrad_table(env, adagrad, first_index + 1, 64, 64, mk::kFp16),
@@ -343,37 +341,55 @@ std::vector<Table> shapes(Env& env, Adagrad& adagrad, uint32_t first_index) {
 
 // R1
 
-// The first run's row write is answered at once and its momentum write is answered late, so only the
-// momentum response can end the second run's wait.
+// The first run's row write is answered at once and its momentum write late, so only the momentum
+// response can end the second run's wait. In the second half the momentum write's address is held
+// instead, so that the momentum is not even issued when the row is answered.
 void test_r1_momentum_response(Env& env) {
   const char* name = "adagrad_r1_momentum_response";
   start(env);
   Adagrad adagrad(env);
   const std::vector<Table> tables = shapes(env, adagrad, 600);
-  for (int round = 0; round < 6; round++) {
+  for (int round = 0; round < 12; round++) {
+    const bool address_held = round >= 6;
     const uint32_t port = round & 1;
     const Table& table = shaped_table(tables, round / 2);
-    const uint64_t r = port_rows(port, 8, 16)[round];
-    const uint64_t s = port_rows(1 - port, 8, 16)[round];
+    const uint64_t r = port_rows(port, 12, 16)[round];
+    const uint64_t s = port_rows(1 - port, 12, 16)[round];
     AdagradSpec spec = Adagrad::spec_for(table, {r, r, r, s, r}, 5);
     spec.pooling = round % 3 == 1 ? mk::kWeightedSum : mk::kSum;
     const uint32_t seq = adagrad.post(adagrad.build(spec));
     expect_runs(adagrad, seq, 3, name);
     RunOrder order(env, seq, {r, s}, name);
     const RunOrder::Row& watched = order.row(r);
+    RowWriteSubordinate& write = env.h.row_write[port];
+    Taps taps(env);
+    taps.address = [&](int at, const RowWriteBurst& burst, uint64_t) {
+      if (address_held && first_run_write(watched, at, burst) && burst.address == watched.lines.back())
+        write.hold_address = true;
+    };
     ResponseLatency latency(env, [&](int at, const RowWriteBurst& burst) -> int64_t {
       if (!first_run_write(watched, at, burst)) return -1;
-      return watched.is_momentum(at, burst.address, burst.beats) ? kHeld : 0;
+      if (!watched.is_momentum(at, burst.address, burst.beats)) return 0;
+      return address_held ? -1 : kHeld;
     });
     env.ring();
+    if (address_held) {
+      wait_for(env, adagrad, seq, [&] { return !watched.row_responses.empty(); }, "the first row write's response",
+               name);
+      env.h.run(kHeld);
+      write.hold_address = false;
+    }
     finish(env, adagrad, name);
     order.report();
     order.check();
     expect_status(env, seq, mk::kStatusOk);
-    if (watched.row_responses.front() >= watched.momentum_responses.front())
-      fail(format("%s: row %llu's first row write was answered in cycle %llu, not ahead of its momentum write in "
-                  "cycle %llu", name, (unsigned long long)r, (unsigned long long)watched.row_responses.front(),
-                  (unsigned long long)watched.momentum_responses.front()));
+    const uint64_t momentum_done = watched.momentum_responses.front();
+    const uint64_t row_done = watched.row_responses.front();
+    if (row_done >= momentum_done || (address_held && watched.momentum_addresses.front() <= row_done))
+      fail(format("%s: row %llu's first row write was answered in cycle %llu, not ahead of its momentum write's "
+                  "address in cycle %llu and response in cycle %llu", name, (unsigned long long)r,
+                  (unsigned long long)row_done, (unsigned long long)watched.momentum_addresses.front(),
+                  (unsigned long long)momentum_done));
   }
 }
 
@@ -629,19 +645,21 @@ void test_r4_no_contribution(Env& env) {
 
 // R5
 
-// Both writes of the first run of r are answered late, and the second run must wait for both.
 void test_r5_held_responses(Env& env) {
   const char* name = "adagrad_r5_held_responses";
   start(env);
   Adagrad adagrad(env);
   const std::vector<Table> tables = shapes(env, adagrad, 640);
-  for (int round = 0; round < 6; round++) {
+  for (int round = 0; round < 12; round++) {
+    // in the second half only the row write is late, which lets the momentum be answered first where
+    // the two writes have different IDs
+    const bool row_late = round >= 6;
     const uint32_t port = round & 1;
     const Table& table = shaped_table(tables, round / 2);
-    const uint64_t r = port_rows(port, 8, 24)[round];
-    const uint64_t s = port_rows(1 - port, 8, 24)[round];
+    const uint64_t r = port_rows(port, 12, 24)[round];
+    const uint64_t s = port_rows(1 - port, 12, 24)[round];
     const std::vector<uint64_t> indices =
-        round < 3 ? std::vector<uint64_t>{r, s, r} : std::vector<uint64_t>{r, r, s, r, r};
+        round % 6 < 3 ? std::vector<uint64_t>{r, s, r} : std::vector<uint64_t>{r, r, s, r, r};
     AdagradSpec spec = Adagrad::spec_for(table, indices, static_cast<uint32_t>(indices.size()));
     spec.pooling = round % 2 ? mk::kWeightedSum : mk::kSum;
     const uint32_t seq = adagrad.post(adagrad.build(spec));
@@ -649,7 +667,9 @@ void test_r5_held_responses(Env& env) {
     RunOrder order(env, seq, {r, s}, name);
     const RunOrder::Row& watched = order.row(r);
     ResponseLatency latency(env, [&](int at, const RowWriteBurst& burst) -> int64_t {
-      return first_run_write(watched, at, burst) ? kHeld : -1;
+      if (!first_run_write(watched, at, burst)) return -1;
+      if (!row_late) return kHeld;
+      return watched.is_momentum(at, burst.address, burst.beats) ? 0 : kHeld;
     });
     env.ring();
     finish(env, adagrad, name);
@@ -806,7 +826,7 @@ void test_rsr_long_runs(Env& env) {
 
 // unsorted jobs
 
-// Rows on both ports with a momentum beat each, so that every row's runs can be watched.
+// one row per momentum beat, alternating ports
 std::vector<uint64_t> spread_rows(size_t count) {
   std::vector<uint64_t> rows;
   for (uint64_t beat = 1; rows.size() < count; beat++) rows.push_back(beat_rows(beat & 1, 16 * beat, 1).front());
