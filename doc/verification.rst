@@ -1586,7 +1586,8 @@ the design review's Adagrad rows.
        for 700 of every 850 cycles.
      - AR2
    * - ``adagrad_abort_apply``
-     - A software abort in the cycle after the job's first row address.
+     - A software abort written as soon as the job's first row address is
+       seen, while other runs are in their apply steps.
      - AR2
    * - ``adagrad_abort_drain``
      - Write responses 300 to 500 cycles late, and a software abort once six

@@ -225,7 +225,6 @@ JobPrediction JobPrediction::aborted_before_start() const {
     row.momenta.resize(1);
   }
   g.any_prefix = true;
-  g.row_writes = g.momentum_writes = 0;
   return a;
 }
 
@@ -866,11 +865,6 @@ const AdagradRow* AdagradPrediction::row_of_momentum(uint64_t address) const {
   return it == by_momentum_.end() ? nullptr : &rows[it->second];
 }
 
-const AdagradRow* AdagradPrediction::row_of_index(uint64_t index) const {
-  auto it = by_index_.find(index);
-  return it == by_index_.end() ? nullptr : &rows[it->second];
-}
-
 std::string JobPrediction::check_adagrad(const MemoryView& memory, uint32_t status,
                                          const std::set<uint64_t>& skip) const {
   const AdagradPrediction& g = adagrad;
@@ -953,7 +947,6 @@ void Model::predict_adagrad(JobPrediction& p) const {
         read_fails(bag_address, index_bytes, kControlBeatBytes) ||
         (d.pooling() == kWeightedSum && read_fails(weight_address, 4, kControlBeatBytes))) {
       abort_causes.insert(kStatusArrayError);
-      a.stop_position = position;
       break;
     }
     Position entry;
@@ -1073,8 +1066,6 @@ void Model::predict_adagrad(JobPrediction& p) const {
         p.write_error_ranges.push_back({row.momentum_address, 4});
       }
       row.write_error |= run.row_write_error || run.momentum_write_error;
-      a.row_writes++;
-      a.momentum_writes++;
     }
     a.runs.push_back(run);
     first = end;

@@ -284,17 +284,12 @@ struct AdagradPrediction {
   uint32_t table_format = 0;
   uint32_t row_bytes = 0;
   uint32_t gradient_bytes = 0;
-  uint64_t stop_position = UINT64_MAX;
   std::vector<AdagradRun> runs;
   std::vector<AdagradRow> rows;
   std::vector<AdagradGradient> gradients;
-  // row writes and momentum writes of a job that is not aborted
-  uint64_t row_writes = 0;
-  uint64_t momentum_writes = 0;
 
   const AdagradRow* row_at(uint64_t address) const;
   const AdagradRow* row_of_momentum(uint64_t address) const;
-  const AdagradRow* row_of_index(uint64_t index) const;
 
  private:
   friend class Model;

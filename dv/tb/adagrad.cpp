@@ -72,12 +72,16 @@ Adagrad::Adagrad(Env& env) : env_(env), h_(env.h) {
       if (!owns_write(port, burst) && beat_hooks_[port]) beat_hooks_[port](burst, beat);
     };
     write.on_data = [this, port](RowWriteBurst& burst) {
-      if (owns_write(port, burst)) on_data(port, burst);
-      else if (data_hooks_[port]) data_hooks_[port](burst);
+      if (owns_write(port, burst))
+        on_data(port, burst);
+      else if (data_hooks_[port])
+        data_hooks_[port](burst);
     };
     write.on_response = [this, port](const RowWriteBurst& burst, uint64_t cycle) {
-      if (owns_write(port, burst)) on_response(port, burst);
-      else if (response_hooks_[port]) response_hooks_[port](burst, cycle);
+      if (owns_write(port, burst))
+        on_response(port, burst);
+      else if (response_hooks_[port])
+        response_hooks_[port](burst, cycle);
     };
   }
   completion_hook_ = h_.control_write.on_address;
@@ -157,7 +161,8 @@ mk::JobDescriptor Adagrad::build(const AdagradSpec& spec) {
       h_.memory.write32(d.offset_base + 4 * p, static_cast<uint32_t>(bag));
     }
     if (weighted)
-      h_.memory.write32(d.weight_base + 4 * p, p < spec.weights.size() ? spec.weights[p] : env_.weight_bits(spec.weight_values));
+      h_.memory.write32(d.weight_base + 4 * p,
+                        p < spec.weights.size() ? spec.weights[p] : env_.weight_bits(spec.weight_values));
   }
 
   // gradient vectors
@@ -198,10 +203,19 @@ uint32_t Adagrad::post(const mk::JobDescriptor& descriptor) {
     for (const Part& part : parts_of(a.gradients[i].address, a.gradient_bytes))
       job.gradient_parts[part.first_line()].push_back(i);
   }
-  if (h_.verbose)
+  if (h_.verbose) {
     printf("[%llu] post Adagrad job %u: %u positions, %zu runs over %zu rows, %u bags, expect %s\n",
            (unsigned long long)h_.cycle, seq, descriptor.positions, a.runs.size(), a.rows.size(), descriptor.bags,
            mk::status_name(*p.statuses.begin()));
+    for (const mk::AdagradRun& run : a.runs)
+      printf(
+          "  run of row %llu on port %u, positions %llu..%llu, %u of %u contributing, read errors %d %d, "
+          "s 0x%08x m' 0x%08x k 0x%08x, write errors %d %d\n",
+          (unsigned long long)run.index, run.port, (unsigned long long)run.first_position,
+          (unsigned long long)run.last_position, run.contributing, run.positions, run.row_read_error,
+          run.momentum_read_error, run.sum_of_squares, run.momentum, run.step, run.row_write_error,
+          run.momentum_write_error);
+  }
   return seq;
 }
 
@@ -253,12 +267,15 @@ void Adagrad::on_read(int port, const ReadBurst& burst) {
       if (row.port != static_cast<uint32_t>(port)) continue;
       mine = true;
       const uint64_t line = burst.address / kBeat;
-      clean |= (h_.pending_writes.mask(line) & line_mask(line, row.momentum_address, row.momentum_address + 4)) == 0;
+      const uint64_t own = line_mask(line, row.momentum_address, row.momentum_address + 4);
+      clean |= (h_.pending_writes.mask(line) & own) == 0;
     }
     if (mine) {
       if (!clean)
-        fail(format("row manager %d read the momentum beat at 0x%llx while the momentum of each of its rows there "
-                    "was under an outstanding write", port, (unsigned long long)burst.address));
+        fail(
+            format("row manager %d read the momentum beat at 0x%llx while the momentum of each of its rows there "
+                   "was under an outstanding write",
+                   port, (unsigned long long)burst.address));
       t.momentum_reads++;
       job->reads[0][port]++;
       return;
@@ -331,8 +348,10 @@ void Adagrad::on_read(int port, const ReadBurst& burst) {
   bool may_abort = job->abort_cycle != UINT64_MAX;
   for (uint32_t status : env_.prediction(job->seq).statuses) may_abort |= mk::JobPrediction::is_abort_status(status);
   if (!complete && !may_abort)
-    fail(format("row manager %d read %u beats at 0x%llx, neither a momentum, a row nor a gradient vector of Adagrad "
-                "job %u on this port", port, burst.beats, (unsigned long long)burst.address, job->seq));
+    fail(
+        format("row manager %d read %u beats at 0x%llx, neither a momentum, a row nor a gradient vector of Adagrad "
+               "job %u on this port",
+               port, burst.beats, (unsigned long long)burst.address, job->seq));
 }
 
 void Adagrad::on_data(int port, RowWriteBurst& burst) {
@@ -375,10 +394,11 @@ void Adagrad::on_data(int port, RowWriteBurst& burst) {
     while (part < parts.size() && parts[part].start != first) part++;
     if (part == parts.size() || parts[part].end != last + 1 || parts[part].first_line() != burst.address ||
         parts[part].line_end() != burst.address + kBeat * burst.beats)
-      fail(format("row manager %d: burst at 0x%llx len %u strobes 0x%llx..0x%llx, not a whole part of row %llu at "
-                  "0x%llx (%u bytes)", port, (unsigned long long)burst.address, burst.beats - 1,
-                  (unsigned long long)first, (unsigned long long)last, (unsigned long long)row->index,
-                  (unsigned long long)row->address, a.row_bytes));
+      fail(format(
+          "row manager %d: burst at 0x%llx len %u strobes 0x%llx..0x%llx, not a whole part of row %llu at "
+          "0x%llx (%u bytes)",
+          port, (unsigned long long)burst.address, burst.beats - 1, (unsigned long long)first, (unsigned long long)last,
+          (unsigned long long)row->index, (unsigned long long)row->address, a.row_bytes));
     mine.kind = part == 0 ? WriteKind::kRowFirst : WriteKind::kRowSecond;
   }
   mine.row = static_cast<size_t>(row - a.rows.data());
@@ -391,7 +411,8 @@ void Adagrad::on_data(int port, RowWriteBurst& burst) {
   switch (mine.kind) {
     case WriteKind::kRowFirst:
       if (state.written != 0)
-        fail(format("row %llu: a row write started before the momentum of the last one", (unsigned long long)row->index));
+        fail(format("row %llu: a row write started before the momentum of the last one",
+                    (unsigned long long)row->index));
       if (state.runs_started >= steps)
         fail(format("row %llu written %u times, but only %zu of its runs write", (unsigned long long)row->index,
                     state.runs_started + 1, steps));
@@ -410,8 +431,7 @@ void Adagrad::on_data(int port, RowWriteBurst& burst) {
       state.written = 2;
       break;
     case WriteKind::kMomentum:
-      if (state.written != 2)
-        fail(format("row %llu: momentum written before its row", (unsigned long long)row->index));
+      if (state.written != 2) fail(format("row %llu: momentum written before its row", (unsigned long long)row->index));
       state.written = 0;
       state.momentum_issued = true;
       traffic[port].momentum_writes++;
@@ -425,8 +445,8 @@ void Adagrad::on_data(int port, RowWriteBurst& burst) {
       uint32_t seen = 0;
       std::memcpy(&seen, data_at(first), 4);
       if (seen != row->momenta[k])
-        fail(format("row %llu: momentum after run %zu written as 0x%08x, expected 0x%08x", (unsigned long long)row->index,
-                    k, seen, row->momenta[k]));
+        fail(format("row %llu: momentum after run %zu written as 0x%08x, expected 0x%08x",
+                    (unsigned long long)row->index, k, seen, row->momenta[k]));
     } else {
       const uint8_t* expected = row->values[k].data() + (first - row->address);
       if (std::memcmp(data_at(first), expected, last + 1 - first) != 0) {
@@ -440,7 +460,8 @@ void Adagrad::on_data(int port, RowWriteBurst& burst) {
   }
   state.outstanding++;
   size_t writing = 0;
-  for (size_t i = 0; i < job.rows.size(); i++) writing += job.rows[i].outstanding > 0 && a.rows[i].port == uint32_t(port);
+  for (size_t i = 0; i < job.rows.size(); i++)
+    writing += job.rows[i].outstanding > 0 && a.rows[i].port == uint32_t(port);
   traffic[port].most_runs_writing = std::max(traffic[port].most_runs_writing, writing);
   if (writing > 64) fail(format("row manager %d has %zu rows with writes outstanding", port, writing));
 }
@@ -471,15 +492,19 @@ void Adagrad::on_completion_address() {
   size_t half = 0;
   for (const RowState& state : it->second.rows) half += state.written != 0 || state.outstanding != 0;
   if (writes || reads || half)
-    fail(format("completion of Adagrad job %u issued with %zu row writes and %zu row reads outstanding and %zu rows "
-                "without their momentum write or responses", seq, writes, reads, half));
+    fail(
+        format("completion of Adagrad job %u issued with %zu row writes and %zu row reads outstanding and %zu rows "
+               "without their momentum write or responses",
+               seq, writes, reads, half));
 }
 
 void Adagrad::check_first_burst(const Job& job, size_t row, uint64_t valid_cycle) {
   if (job.abort_cycle == UINT64_MAX || valid_cycle <= job.abort_cycle) return;
-  fail(format("row %llu of Adagrad job %u: first write burst presented in cycle %llu, after the abort taken in cycle "
-              "%llu", (unsigned long long)env_.prediction(job.seq).adagrad.rows[row].index, job.seq,
-              (unsigned long long)valid_cycle, (unsigned long long)job.abort_cycle));
+  fail(
+      format("row %llu of Adagrad job %u: first write burst presented in cycle %llu, after the abort taken in cycle "
+             "%llu",
+             (unsigned long long)env_.prediction(job.seq).adagrad.rows[row].index, job.seq,
+             (unsigned long long)valid_cycle, (unsigned long long)job.abort_cycle));
 }
 
 void Adagrad::note_abort(uint32_t seq, uint64_t cycle) {
@@ -513,9 +538,7 @@ void Adagrad::check(const char* name) {
   }
 }
 
-void Adagrad::check_job(uint32_t seq, uint32_t status, const char* name) {
-  check_job(jobs_.at(seq), status, {}, name);
-}
+void Adagrad::check_job(uint32_t seq, uint32_t status, const char* name) { check_job(jobs_.at(seq), status, {}, name); }
 
 void Adagrad::check_job(Job& job, uint32_t status, const std::set<uint64_t>& skip, const char* name) {
   job.checked = true;
@@ -545,10 +568,12 @@ void Adagrad::check_job(Job& job, uint32_t status, const std::set<uint64_t>& ski
   for (size_t i = 0; i < a.rows.size(); i++) written[a.rows[i].port] += job.rows[i].runs_done;
   for (int port = 0; port < 2; port++) {
     if (job.reads[0][port] != runs[port] || job.reads[1][port] != runs[port] || job.reads[2][port] != vectors[port])
-      fail(format("%s: Adagrad job %u port %d: %llu momentum, %llu row and %llu gradient reads, expected %llu, %llu "
-                  "and %llu", name, job.seq, port, (unsigned long long)job.reads[0][port], (unsigned long long)job.reads[1][port],
-                  (unsigned long long)job.reads[2][port], (unsigned long long)runs[port],
-                  (unsigned long long)runs[port], (unsigned long long)vectors[port]));
+      fail(
+          format("%s: Adagrad job %u port %d: %llu momentum, %llu row and %llu gradient reads, expected %llu, %llu "
+                 "and %llu",
+                 name, job.seq, port, (unsigned long long)job.reads[0][port], (unsigned long long)job.reads[1][port],
+                 (unsigned long long)job.reads[2][port], (unsigned long long)runs[port], (unsigned long long)runs[port],
+                 (unsigned long long)vectors[port]));
     if (written[port] != writing[port])
       fail(format("%s: Adagrad job %u port %d: %llu runs written, expected %llu", name, job.seq, port,
                   (unsigned long long)written[port], (unsigned long long)writing[port]));
@@ -558,13 +583,14 @@ void Adagrad::check_job(Job& job, uint32_t status, const std::set<uint64_t>& ski
 void Adagrad::report(const char* name) const {
   for (int port = 0; port < 2; port++) {
     const AdagradTraffic& t = traffic[port];
-    printf("%s: port %d momentum reads %llu row reads %llu gradient reads %llu, runs written %llu (%llu row and %llu "
-           "momentum writes, %llu bursts), most rows writing %zu, reads of a beat under another write %llu, first "
-           "bursts accepted after the abort %llu\n",
-           name, port, (unsigned long long)t.momentum_reads, (unsigned long long)t.row_reads,
-           (unsigned long long)t.gradient_reads, (unsigned long long)t.runs_written, (unsigned long long)t.row_writes,
-           (unsigned long long)t.momentum_writes, (unsigned long long)t.write_bursts, t.most_runs_writing,
-           (unsigned long long)t.shared_beat_reads, (unsigned long long)t.bursts_over_abort);
+    printf(
+        "%s: port %d momentum reads %llu row reads %llu gradient reads %llu, runs written %llu (%llu row and %llu "
+        "momentum writes, %llu bursts), most rows writing %zu, reads of a beat under another write %llu, first "
+        "bursts accepted after the abort %llu\n",
+        name, port, (unsigned long long)t.momentum_reads, (unsigned long long)t.row_reads,
+        (unsigned long long)t.gradient_reads, (unsigned long long)t.runs_written, (unsigned long long)t.row_writes,
+        (unsigned long long)t.momentum_writes, (unsigned long long)t.write_bursts, t.most_runs_writing,
+        (unsigned long long)t.shared_beat_reads, (unsigned long long)t.bursts_over_abort);
   }
 }
 

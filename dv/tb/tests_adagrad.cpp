@@ -32,8 +32,7 @@ std::vector<uint64_t> port_rows(uint32_t port, size_t count, uint64_t first = 0)
 }
 
 Table adagrad_table(Env& env, Adagrad& adagrad, uint32_t index, uint64_t rows, uint32_t dim, uint32_t format,
-                    Values values = Values::kSmall, uint32_t pitch = 0, uint32_t base_offset = 0,
-                    uint64_t align = 64) {
+                    Values values = Values::kSmall, uint32_t pitch = 0, uint32_t base_offset = 0, uint64_t align = 64) {
   Table table = env.create_table(index, rows, dim, format, pitch, values, false, base_offset, align);
   adagrad.add_momentum(table, values == Values::kHashed ? Values::kHashed : Values::kSmall);
   return table;
@@ -80,7 +79,8 @@ AbortResult abort_adagrad(Env& env, Adagrad& adagrad, uint32_t seq) {
 
 void expect_runs(Adagrad& adagrad, uint32_t seq, size_t runs, const char* name) {
   const size_t predicted = adagrad.prediction(seq).adagrad.runs.size();
-  if (predicted != runs) fail(format("%s: the model forms %zu runs in job %u, expected %zu", name, predicted, seq, runs));
+  if (predicted != runs)
+    fail(format("%s: the model forms %zu runs in job %u, expected %zu", name, predicted, seq, runs));
 }
 
 void expect_flagged(Env& env, uint32_t seq, uint32_t flagged, const char* name) {
@@ -90,7 +90,8 @@ void expect_flagged(Env& env, uint32_t seq, uint32_t flagged, const char* name) 
 
 void expect_momentum(Env& env, const Table& table, uint64_t row, uint32_t bits, const char* name) {
   const uint32_t seen = env.h.memory.read32(table.descriptor.momentum_base() + 4 * row);
-  if (seen != bits) fail(format("%s: momentum of row %llu 0x%08x, expected 0x%08x", name, (unsigned long long)row, seen, bits));
+  if (seen != bits)
+    fail(format("%s: momentum of row %llu 0x%08x, expected 0x%08x", name, (unsigned long long)row, seen, bits));
 }
 
 // formats and shapes
@@ -102,7 +103,8 @@ void test_adagrad_formats(Env& env) {
   uint32_t index = 500;
   for (uint32_t table_format : kTableFormats)
     for (uint32_t gradient_format : kGradientFormats) {
-      const uint32_t dim = static_cast<uint32_t>(env.h.rng.chance(50) ? env.h.rng.range(8, 40) : env.h.rng.range(60, 140));
+      const uint32_t dim =
+          static_cast<uint32_t>(env.h.rng.chance(50) ? env.h.rng.range(8, 40) : env.h.rng.range(60, 140));
       const Values values = env.h.rng.chance(30) ? Values::kSpecials : Values::kSmall;
       const Table table = adagrad_table(env, adagrad, index++, 48, dim, table_format, values);
       for (uint32_t pooling : {mk::kSum, mk::kWeightedSum}) {
@@ -200,13 +202,14 @@ void test_adagrad_wide_rows(Env& env) {
   }
   finish(env, adagrad, name);
   expect_status(env, 0, mk::kStatusOk);
-  if (adagrad.runs_written() < 10) fail(format("%s: only %llu runs written", name, (unsigned long long)adagrad.runs_written()));
+  if (adagrad.runs_written() < 10)
+    fail(format("%s: only %llu runs written", name, (unsigned long long)adagrad.runs_written()));
 }
 
 // aborts, timed by the row write channels
 
 std::function<void(RowWriteBurst&, uint64_t)> watch_addresses(Env& env, int port,
-                                                            std::function<void(RowWriteBurst&, uint64_t)> action) {
+                                                              std::function<void(RowWriteBurst&, uint64_t)> action) {
   auto previous = env.h.row_write[port].on_address;
   env.h.row_write[port].on_address = [previous, action](RowWriteBurst& burst, uint64_t cycle) {
     if (previous) previous(burst, cycle);
@@ -241,8 +244,10 @@ void adagrad_abort(Env& env, bool drain) {
   for (int port = 0; port < 2; port++)
     previous[port] = watch_addresses(env, port, [&](RowWriteBurst& burst, uint64_t cycle) {
       const bool momentum = burst.address >= (momentum_base & ~63ull) && burst.address < momentum_end;
-      if (momentum) momentum_addresses++;
-      else if (first_row_address == UINT64_MAX) first_row_address = cycle;
+      if (momentum)
+        momentum_addresses++;
+      else if (first_row_address == UINT64_MAX)
+        first_row_address = cycle;
     });
   const uint32_t seq = adagrad.submit(spec);
   // a job that ends early is caught by the abort's outcome
@@ -257,9 +262,11 @@ void adagrad_abort(Env& env, bool drain) {
     env.h.run_until([&] { return first_row_address != UINT64_MAX || env.record_count() > seq; }, 400000,
                     "the first row write address");
   const AbortResult result = abort_adagrad(env, adagrad, seq);
-  printf("%s: abort in cycle %llu, first row address in cycle %llu, %u momentum addresses, %zu and %zu write bursts "
-         "outstanding\n", name, (unsigned long long)result.cycle, (unsigned long long)first_row_address,
-         momentum_addresses, env.h.row_write[0].outstanding(), env.h.row_write[1].outstanding());
+  printf(
+      "%s: abort in cycle %llu, first row address in cycle %llu, %u momentum addresses, %zu and %zu write bursts "
+      "outstanding\n",
+      name, (unsigned long long)result.cycle, (unsigned long long)first_row_address, momentum_addresses,
+      env.h.row_write[0].outstanding(), env.h.row_write[1].outstanding());
   if (result.outcome != reg::kAbortTaken) fail(format("%s: abort outcome %u", name, result.outcome));
   finish(env, adagrad, name);
   expect_status(env, seq, mk::kStatusAborted);
@@ -519,21 +526,25 @@ void test_adagrad_reset(Env& env) {
   const Table table = adagrad_table(env, adagrad, 528, 600, 128, mk::kFp32, Values::kHashed, 576, 32);
   for (int round = 0; round < 2; round++) {
     adagrad.submit(random_spec(env, table, 600, 30, true));
-    env.h.run_until([&] {
-      bool address = false, data = false, response = false;
-      for (const RowWriteSubordinate& write : env.h.row_write) {
-        address |= write.address_waiting();
-        data |= write.wants_data();
-        response |= write.responses_pending() > 0;
-      }
-      return (address && data && response) || env.record_count() > 0;
-    }, 400000, "row and momentum writes in flight on AW, W and B");
+    env.h.run_until(
+        [&] {
+          bool address = false, data = false, response = false;
+          for (const RowWriteSubordinate& write : env.h.row_write) {
+            address |= write.address_waiting();
+            data |= write.wants_data();
+            response |= write.responses_pending() > 0;
+          }
+          return (address && data && response) || env.record_count() > 0;
+        },
+        400000, "row and momentum writes in flight on AW, W and B");
     if (env.record_count() > 0) fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
     env.h.assert_reset();
     env.h.run(6);
     adagrad.reset();
-    if (round == 0) first_access_after_reset(env);
-    else doorbell_first_after_reset(env);
+    if (round == 0)
+      first_access_after_reset(env);
+    else
+      doorbell_first_after_reset(env);
     env.configure();
     env.write_table(table.index, table.descriptor);
     env.clear_counters();
@@ -586,7 +597,8 @@ void test_adagrad_random(Env& env) {
   std::vector<Table> tables;
   for (uint32_t t = 0; t < 4; t++) {
     const uint32_t format = kTableFormats[env.h.rng.range(0, 2)];
-    const uint32_t dim = static_cast<uint32_t>(env.h.rng.chance(30) ? env.h.rng.range(8, 24) : env.h.rng.range(24, 300));
+    const uint32_t dim =
+        static_cast<uint32_t>(env.h.rng.chance(30) ? env.h.rng.range(8, 24) : env.h.rng.range(24, 300));
     const uint32_t pitch = static_cast<uint32_t>((mk::row_bytes(format, dim) + 3) / 4 * 4 + 4 * env.h.rng.range(0, 2));
     tables.push_back(adagrad_table(env, adagrad, 530 + t, env.h.rng.range(20, 300), dim, format,
                                    env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall, pitch));
@@ -663,7 +675,8 @@ void report_runs(Env& env, Adagrad& adagrad, uint32_t seq, const char* name) {
          a.gradients.empty() ? 0.0 : double(beats) / double(a.gradients.size()));
 }
 
-void throughput(Env& env, const char* name, uint32_t table_format, uint32_t dim, uint32_t bags, bool shared, double target) {
+void throughput(Env& env, const char* name, uint32_t table_format, uint32_t dim, uint32_t bags, bool shared,
+                double target) {
   env.h.set_knobs(knobs_for(env.h.options.get("latency", "perf")));
   env.h.shared_bandwidth = shared || env.h.options.has("shared");
   target = env.h.options.has("target") ? env.h.options.number("target", 0) / 100.0 : target;
