@@ -391,7 +391,14 @@ uint32_t Env::post(const mk::JobDescriptor& descriptor) {
   const uint32_t index_bytes = descriptor.index_bytes();
   const mk::JobPrediction& p = alternatives_[seq].front();
   job_arrays_[seq] = {{descriptor.offset_base, (descriptor.bags + 1ull) * index_bytes}};
-  if (descriptor.bags > 0 && descriptor.bags < (1u << 20)) {
+
+  // an Adagrad job reads its index, bag-number and weight arrays by position
+  if (descriptor.adagrad()) {
+    const uint64_t positions = descriptor.positions;
+    job_arrays_[seq] = {{descriptor.offset_base, positions * index_bytes},
+                        {descriptor.index_base, positions * index_bytes}};
+    if (descriptor.pooling() == mk::kWeightedSum) job_arrays_[seq].push_back({descriptor.weight_base, positions * 4});
+  } else if (descriptor.bags > 0 && descriptor.bags < (1u << 20)) {
     auto offset = [&](uint64_t b) {
       const uint64_t address = descriptor.offset_base + b * index_bytes;
       return index_bytes == 8 ? h.memory.read64(address) : h.memory.read32(address);
