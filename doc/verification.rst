@@ -1483,7 +1483,8 @@ keep applying to gather and scatter-add jobs.
        in its beats are under an outstanding write, and poison covers the
        rest. Other reads are allowed only once the job has made all the reads
        it needs, or when it may end in an abort, because a later job can
-       start before the completion address is out.
+       start before the completion address is out. The order of a run's
+       reads is not checked.
    * - Write shape
      - The strobes of a burst cover one run of bytes, which is either the 4
        bytes of one momentum word in a burst of one beat, or one whole row or
