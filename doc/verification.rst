@@ -1464,8 +1464,8 @@ table descriptor's words 6 and 7 name it.
 Checks
 ~~~~~~
 
-An Adagrad job runs alone, so the row manager traffic between the start of
-the first such job whose completion address is not yet out and that address
+An Adagrad job runs alone, so the row manager traffic from its first array
+read to the next job's first array read or its own completion address
 belongs to it. These checks add to those of the scatter-add section, which
 keep applying to gather and scatter-add jobs.
 

@@ -58,7 +58,7 @@ Adagrad::Adagrad(Env& env) : env_(env), h_(env.h) {
     data_hooks_[port] = write.on_data;
     response_hooks_[port] = write.on_response;
     write.on_address = [this, port](RowWriteBurst& burst, uint64_t cycle) {
-      Job* job = active(false);
+      Job* job = active();
       if (!job) {
         if (address_hooks_[port]) address_hooks_[port](burst, cycle);
         return;
@@ -84,6 +84,11 @@ Adagrad::Adagrad(Env& env) : env_(env), h_(env.h) {
         response_hooks_[port](burst, cycle);
     };
   }
+  array_hook_ = h_.control_read.on_request;
+  h_.control_read.on_request = [this](const ReadBurst& burst, uint64_t cycle) {
+    if (array_hook_) array_hook_(burst, cycle);
+    if (burst.id != 0) on_array_read(burst);
+  };
   completion_hook_ = h_.control_write.on_address;
   h_.control_write.on_address = [this](const AddressChannel& aw, uint64_t cycle) {
     if (completion_hook_) completion_hook_(aw, cycle);
@@ -100,6 +105,7 @@ Adagrad::~Adagrad() {
     write.on_data = data_hooks_[port];
     write.on_response = response_hooks_[port];
   }
+  h_.control_read.on_request = array_hook_;
   h_.control_write.on_address = completion_hook_;
 }
 
@@ -191,6 +197,10 @@ uint32_t Adagrad::post(const mk::JobDescriptor& descriptor) {
 
   Job& job = jobs_[seq];
   job.seq = seq;
+  const uint64_t array_bytes = uint64_t(descriptor.positions) * descriptor.index_bytes();
+  job.arrays = {{descriptor.index_base, array_bytes}, {descriptor.offset_base, array_bytes}};
+  if (descriptor.pooling() == mk::kWeightedSum)
+    job.arrays.push_back({descriptor.weight_base, 4ull * descriptor.positions});
   const mk::AdagradPrediction& a = p.adagrad;
   job.rows.resize(a.rows.size());
   for (size_t i = 0; i < a.rows.size(); i++) {
@@ -225,19 +235,21 @@ uint32_t Adagrad::submit(const AdagradSpec& spec) {
   return seq;
 }
 
-// Writes belong to the first scatter-add or Adagrad job whose completion address is not yet out,
-// because such a job runs alone, and reads only once every earlier completion address is out.
-Adagrad::Job* Adagrad::active(bool reading) {
-  for (uint32_t seq = static_cast<uint32_t>(completions_); seq < env_.posted(); seq++) {
-    const mk::JobPrediction& p = env_.prediction(seq);
-    if (env_.is_scatter(seq) && p.scatter.active) return nullptr;
-    auto it = jobs_.find(seq);
-    if (it == jobs_.end() || !p.adagrad.active) continue;
-    // reads of an earlier gather job may be in flight until its completion address
-    if (reading && (it->second.checked || seq != completions_)) return nullptr;
-    return &it->second;
-  }
-  return nullptr;
+// An Adagrad job runs alone, so the row traffic from its first array read to the next job's first
+// array read or its own completion address is its own.
+Adagrad::Job* Adagrad::active() {
+  if (current_ < 0) return nullptr;
+  auto it = jobs_.find(static_cast<uint32_t>(current_));
+  if (it == jobs_.end() || it->second.checked || !env_.prediction(it->first).adagrad.active) return nullptr;
+  return &it->second;
+}
+
+void Adagrad::on_array_read(const ReadBurst& burst) {
+  const uint64_t end = burst.address + 32ull * burst.beats;
+  current_ = -1;
+  for (const auto& [seq, job] : jobs_)
+    for (const auto& [base, size] : job.arrays)
+      if (size && burst.address < ((base + size + 31) & ~31ull) && (base & ~31ull) < end) current_ = seq;
 }
 
 bool Adagrad::owns_write(int port, const RowWriteBurst& burst) {
@@ -245,7 +257,7 @@ bool Adagrad::owns_write(int port, const RowWriteBurst& burst) {
 }
 
 void Adagrad::on_read(int port, const ReadBurst& burst) {
-  Job* job = active(true);
+  Job* job = active();
   if (!job) return;
   const mk::AdagradPrediction& a = env_.prediction(job->seq).adagrad;
   const uint64_t end = burst.address + kBeat * burst.beats;
@@ -485,6 +497,7 @@ void Adagrad::on_response(int port, const RowWriteBurst& burst) {
 
 void Adagrad::on_completion_address() {
   const uint32_t seq = static_cast<uint32_t>(completions_++);
+  if (current_ == static_cast<int64_t>(seq)) current_ = -1;
   auto it = jobs_.find(seq);
   if (it == jobs_.end() || !env_.prediction(seq).adagrad.active) return;
   const size_t writes = h_.row_write[0].outstanding() + h_.row_write[1].outstanding();
@@ -518,6 +531,7 @@ void Adagrad::reset() {
   jobs_.clear();
   bursts_.clear();
   completions_ = 0;
+  current_ = -1;
 }
 
 void Adagrad::check(const char* name) {

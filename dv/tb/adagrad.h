@@ -101,6 +101,7 @@ class Adagrad {
 
   struct Job {
     uint32_t seq = 0;
+    std::vector<std::pair<uint64_t, uint64_t>> arrays;
     std::map<uint64_t, std::vector<size_t>> row_parts;
     std::map<uint64_t, std::vector<size_t>> momentum_lines;
     std::map<uint64_t, std::vector<size_t>> gradient_parts;
@@ -117,7 +118,8 @@ class Adagrad {
     WriteKind kind = WriteKind::kRowFirst;
   };
 
-  Job* active(bool reading);
+  Job* active();
+  void on_array_read(const ReadBurst& burst);
   void on_read(int port, const ReadBurst& burst);
   void on_data(int port, RowWriteBurst& burst);
   void on_response(int port, const RowWriteBurst& burst);
@@ -130,12 +132,14 @@ class Adagrad {
   Harness& h_;
   std::map<uint32_t, Job> jobs_;
   size_t completions_ = 0;
+  int64_t current_ = -1;
   std::map<std::tuple<int, uint32_t, uint64_t, uint64_t>, Burst> bursts_;
   std::function<void(const ReadBurst&, uint64_t)> read_hooks_[2];
   std::function<void(RowWriteBurst&, uint64_t)> address_hooks_[2];
   std::function<void(RowWriteBurst&, uint32_t)> beat_hooks_[2];
   std::function<void(RowWriteBurst&)> data_hooks_[2];
   std::function<void(const RowWriteBurst&, uint64_t)> response_hooks_[2];
+  std::function<void(const ReadBurst&, uint64_t)> array_hook_;
   std::function<void(const AddressChannel&, uint64_t)> completion_hook_;
 };
 
