@@ -1655,8 +1655,13 @@ the design review's Adagrad rows.
 The RTL does not run Adagrad jobs yet and completes their descriptors with
 status INVALID (cause bit 5), so every test of ``tests_adagrad.txt`` fails at
 its first record and is listed in ``dv/known_failures.txt``. The Adagrad
-checks of the environment have therefore run only on that outcome, and the
-throughput target has not been measured. ``check_adagrad`` passes: every
+checks of the environment have therefore run on the block only with that
+outcome, and the throughput target has not been measured. They were also run
+once on row manager traffic made from the model and handed to the
+environment's hooks directly, outside the committed tests. Clean traffic
+passed, and a momentum written before its row, a wrong byte in a row write, a
+row read under its own outstanding write, a missing run and a run on the other
+port each failed. ``check_adagrad`` passes: every
 SoftFloat vector matches, and 3,735 rows of the 144 jobs lie within the
 bound with none left out.
 
