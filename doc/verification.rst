@@ -1464,8 +1464,8 @@ table descriptor's words 6 and 7 name it.
 Checks
 ~~~~~~
 
-An Adagrad job runs alone, so the row manager traffic between the start of
-the first such job whose completion address is not yet out and that address
+An Adagrad job runs alone, so the row manager traffic from its first array
+read to the next job's first array read or its own completion address
 belongs to it. These checks add to those of the scatter-add section, which
 keep applying to gather and scatter-add jobs.
 
@@ -1483,7 +1483,8 @@ keep applying to gather and scatter-add jobs.
        in its beats are under an outstanding write, and poison covers the
        rest. Other reads are allowed only once the job has made all the reads
        it needs, or when it may end in an abort, because a later job can
-       start before the completion address is out.
+       start before the completion address is out. The order of a run's
+       reads is not checked.
    * - Write shape
      - The strobes of a burst cover one run of bytes, which is either the 4
        bytes of one momentum word in a burst of one beat, or one whole row or
@@ -1586,7 +1587,8 @@ the design review's Adagrad rows.
        for 700 of every 850 cycles.
      - AR2
    * - ``adagrad_abort_apply``
-     - A software abort in the cycle after the job's first row address.
+     - A software abort written as soon as the job's first row address is
+       seen, while other runs are in their apply steps.
      - AR2
    * - ``adagrad_abort_drain``
      - Write responses 300 to 500 cycles late, and a software abort once six
@@ -1653,8 +1655,13 @@ the design review's Adagrad rows.
 The RTL does not run Adagrad jobs yet and completes their descriptors with
 status INVALID (cause bit 5), so every test of ``tests_adagrad.txt`` fails at
 its first record and is listed in ``dv/known_failures.txt``. The Adagrad
-checks of the environment have therefore run only on that outcome, and the
-throughput target has not been measured. ``check_adagrad`` passes: every
+checks of the environment have therefore run on the block only with that
+outcome, and the throughput target has not been measured. They were also run
+once on row manager traffic made from the model and handed to the
+environment's hooks directly, outside the committed tests. Clean traffic
+passed, and a momentum written before its row, a wrong byte in a row write, a
+row read under its own outstanding write, a missing run and a run on the other
+port each failed. ``check_adagrad`` passes: every
 SoftFloat vector matches, and 3,735 rows of the 144 jobs lie within the
 bound with none left out.
 
