@@ -1301,7 +1301,10 @@ Errors
      - Same
 
 A position is flagged at most once, whatever the number of its causes, and
-every flagged position counts in ``FLAGGED_ROWS``. Read errors are reported
+every flagged position counts in ``FLAGGED_ROWS``. The gradient reads of a run
+whose row or momentum read fails are still issued, and each of them that
+returns an error is logged. The momentum write of a run is issued after the
+last burst of its row write. Read errors are reported
 when the read is released in the port's issue order, as in scatter-add jobs,
 and a read of a job that is already aborted at that point is discarded
 without a report.
@@ -1329,7 +1332,7 @@ The job commits only after every row and momentum write has its response.
 ``BAGS_WRITTEN`` follows the scatter-add rule. ``COUNT_ROWS_WRITTEN`` counts
 one per run written, once the last response of both its row write and its
 momentum write has arrived. ``COUNT_BYTES`` counts every R beat of the job's
-array, momentum, row and gradient reads on the row managers, and
+momentum, row and gradient reads on the row managers, and
 ``COUNT_STALLS`` counts the cycles in which a port had a momentum, row or
 gradient read to allocate that its reorder buffer did not take. Nothing is
 added to ``COUNT_HITS`` or ``COUNT_COALESCED``. The Q-Channel condition
