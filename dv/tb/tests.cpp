@@ -288,7 +288,7 @@ void test_invalid(Env& env) {
   variant([](mk::JobDescriptor& d) { d.index_base |= 1ull << 50; });
   variant([](mk::JobDescriptor& d) { d.output_base |= 1ull << 63; });
   variant([](mk::JobDescriptor& d) { d.control |= 3u << 18; });
-  variant([](mk::JobDescriptor& d) { d.control |= 1u << 24; });
+  variant([](mk::JobDescriptor& d) { d.control |= 3u << 23; });
   variant([](mk::JobDescriptor& d) { d.control |= 1u << 12; });
   variant([](mk::JobDescriptor& d) { d.index_base += 1, d.control |= 3u << 18; });
   // weights are not read outside weighted sum, so their alignment does not matter there

@@ -573,7 +573,7 @@ void test_hunt_register_noise(Env& env) {
 
   // reserved bits of the descriptors in use are written as ones and must be ignored
   const uint32_t table_masks[8] = {0xFFFFFFFFu, 0x0000FFFFu, 0xFFFFFFFFu, 0x0000FFFFu,
-                                   0x07FFFFFFu, 0x00000107u, 0u,          0u};
+                                   0x07FFFFFFu, 0x00000107u, 0xFFFFFFFFu, 0x0000FFFFu};
   for (Table& table : tables) {
     for (uint32_t word = 0; word < 8; word++) table.descriptor.word[word] |= ~table_masks[word];
     env.write_table(table.index, table.descriptor);
