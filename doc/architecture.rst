@@ -568,6 +568,94 @@ rows whose first address has not been issued. The port reports the job done
 once its closing rows are written or dropped, no occurrence is in flight and
 the rest of the port is idle.
 
+Adagrad
+-------
+
+An Adagrad job reuses the scatter-add machinery: the write channels, the
+update table, the gradient buffer, the row writer, isolation and the abort
+rules. The index streamer sends positions instead of bags, the update table
+runs in run mode, and each reduction datapath gains an optimizer unit that
+turns a run's gradient sum into the row's new value and momentum.
+
+Data flow
+~~~~~~~~~
+
+The streamer reads the index, bag-number and weight arrays in position order,
+removes out-of-range indices, marks the last position of every run and sends
+each run whole to the port of its row. In the port the run's first position
+claims a destination and a parking slot and issues the momentum read, then the
+row read, and every position issues a read of its bag's gradient vector. The
+reorder buffer keeps the three kinds in issue order. Unpack turns the momentum
+into one element for the destination's momentum register, the row into steps
+that park the widened row in the gradient buffer, and each gradient vector
+into steps ``G = fma(c, g, G)`` on the destination's accumulator words. Once
+the run's last step is written, the update table sends the close, and the
+optimizer squares, folds, computes the scalar step and writes the new row
+over ``G``. The existing drain takes the row to the row writer, which writes
+the row and then the momentum.
+
+Streamer
+~~~~~~~~
+
+The Adagrad path (``mk_index_streamer_adagrad``) takes the index and weight
+streams as the other paths do and a bag-number stream on the offset ID,
+buffered in a 256-beat queue. Two positions a cycle pass the shared range
+unit, which flags an out-of-range index (code 1) before it looks at the bag
+number (code 9, detail the position). A four-stage pipeline forms each
+gradient address from the bag number and the stride, in 16 x 16 partial
+products. The last position of a run is known only when the next in-range
+index arrives, so the newest position of each port waits in a look-ahead
+register until then or until the arrays end. A run's last record never shares
+a transfer with the next record. No bag headers are sent, and the end of the
+stream reaches both ports as in scatter-add jobs.
+
+Update table in run mode
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run's first position claims a free destination (there is no eviction in run
+mode) and a parking slot of ``W`` gradient-buffer words, both in run order. It
+waits while its row holds a closing entry, and it never joins an open
+destination, even when the position ahead of it in the pipeline has just
+closed the same row. That close takes its closing entry at the edge where the
+last position leaves the action stage, and the entry is forwarded to the
+compare stage in the same cycle, so positions (r, s, r) with s on the other
+port give this port two runs of r. The table counts the run's gradient entries
+in flight and sends the close (with the parking slot and the momentum address)
+once the last of them is written. The destination stays claimed until the
+row writer reports both writes of the run answered, or the run dropped.
+
+Optimizer
+~~~~~~~~~
+
+``mk_optimizer`` sits in the reduction datapath and takes closed runs into a
+16-entry table in close order. A run that failed (momentum or row read error)
+or has no contributing position goes straight to the drain as failed and
+writes nothing. For the others it issues one square step per accumulator word
+through the FMA lanes, ``fma(G, G, q)`` with the lane sums ``q`` held in one
+of two register sets of its own, so that the next run can square while the
+previous one waits for the FMA dependence distance. After the last word the
+lane sums enter the fold tree (``mk_opt_fold``, nine pipelined adders, one
+fold every eight cycles, faster when only the low lane groups hold elements,
+33 cycles of latency), whose sum enters the scalar path (``mk_opt_scalar``:
+the divider by ``D``, the adders, the square root and the FP32 divider for
+``lr / d``, one run a cycle, 53 cycles of latency). The apply steps then read
+``G`` and the parked row and write ``fma(-k, G, row)``, rounded to the table's
+format, back over ``G``. Apply steps go before square steps. After the last
+apply step the parking slot is released and the run goes to the drain with its
+new momentum. The unit has its own clock gate, open only in Adagrad jobs and
+while runs are in it.
+
+Write-back and abort
+~~~~~~~~~~~~~~~~~~~~
+
+The row writer writes the row as for scatter-add and then, on the same AXI ID,
+one beat of the momentum with a 4-byte strobe, so the momentum's response
+comes after the row's. Once the row's first burst has been issued both writes
+complete, even across an abort, and the closing entry is freed on the last
+response of both. A run of an aborted job that has not issued its row write
+is drained as failed, so every row keeps a prefix of its runs together with
+its momentum.
+
 Power
 -----
 
