@@ -125,7 +125,7 @@ module mk_optimizer
   logic [LAST_STAGE:1] shadow_valid;
   shadow_t shadow[1:LAST_STAGE];
   logic issue;
-  shadow_t issued;
+  shadow_t offer_shadow;
 
   assign issue = step_valid && step_ready;
 
@@ -135,27 +135,37 @@ module mk_optimizer
   end
 
   always_ff @(posedge opt_clk) begin
-    shadow[1] <= issued;
+    shadow[1] <= offer_shadow;
     for (int unsigned stage = 2; stage <= LAST_STAGE; stage++) shadow[stage] <= shadow[stage-1];
   end
 
-  // A set is busy while a square step of it is before the write stage, so the next word of the
-  // same run reads the sum that step wrote.
+  // A square step issues once the last step of its set is at the write stage, so the next word
+  // of the same run reads the sum that step wrote. A step is chosen a cycle before it can issue,
+  // and the set of the step on offer is busy until that step is written.
   logic [SETS-1:0] set_pending;
+  logic [SETS-1:0] set_blocked;
   logic [SETS-1:0] set_unwritten;
+
+  logic offer_valid;
+  logic offer_square;
 
   always_comb begin
     set_pending   = '0;
+    set_blocked   = '0;
     set_unwritten = '0;
+    if (offer_valid && offer_square) begin
+      set_blocked[offer_shadow.set]   = 1'b1;
+      set_unwritten[offer_shadow.set] = 1'b1;
+    end
     for (int unsigned stage = 1; stage <= WRITE_STAGE; stage++) begin
       if (shadow_valid[stage] && shadow[stage].square) begin
         if (stage < WRITE_STAGE) set_pending[shadow[stage].set] = 1'b1;
+        if (stage < WRITE_STAGE - 1) set_blocked[shadow[stage].set] = 1'b1;
         set_unwritten[shadow[stage].set] = 1'b1;
       end
     end
   end
 
-  // lane sums
   // The first word of a run clears the lanes it does not write, so a row shorter than a word
   // leaves +0 in the lanes past its end.
   lane_data_t sums[SETS];
@@ -203,7 +213,7 @@ module mk_optimizer
     assign context_valid[set] = (own_set ? unfolded != '0 : unfolded > pointer_t'(1)) &&
         !skip[context_run[set]];
     assign square_done[set] = square_word[set] == request[context_run[set]].words;
-    assign square_ready[set] = context_valid[set] && !square_done[set] && !set_pending[set];
+    assign square_ready[set] = context_valid[set] && !square_done[set] && !set_blocked[set];
   end
 
   // older run first
@@ -281,31 +291,44 @@ module mk_optimizer
   assign apply_words = request[apply_run].words;
   assign apply_remainder = jobs.job[request[apply_run].slot].table_desc.dim[5:0];
   assign apply_ready = apply_pointer != fold_pointer && !skip[apply_run] && scalar_done[apply_run];
-  assign apply_pass = apply_pointer != fold_pointer && skip[apply_run];
+  assign apply_pass = apply_pointer != fold_pointer && skip[apply_run] &&
+      !(offer_valid && !offer_square);
   assign apply_last = apply_word == apply_words - word_count_t'(1);
 
-  // step selection, apply steps first
+  // Step selection, apply steps first. The chosen step waits in a register, so the lanes' ready
+  // logic sees no path through the run table.
   run_t square_run;
   word_count_t square_words;
   word_count_t chosen_word;
   logic [5:0] square_remainder;
+  logic candidate_valid;
+  logic candidate_square;
+  logic load;
+  acc_word_t candidate_word;
+  group_mask_t candidate_groups;
+  gradient_word_t candidate_gradient;
+  logic [31:0] candidate_weight;
+  slot_t candidate_slot;
+  destination_t candidate_destination;
+  shadow_t candidate_shadow;
 
   assign square_run = context_run[square_pick];
   assign square_words = request[square_run].words;
   assign square_remainder = jobs.job[request[square_run].slot].table_desc.dim[5:0];
-  assign step_valid = rst_n && (apply_ready || square_valid);
-  assign step_square = !apply_ready;
+  assign candidate_valid = apply_ready || square_valid;
+  assign candidate_square = !apply_ready;
+  assign load = candidate_valid && (!offer_valid || issue);
 
   always_comb begin
     if (apply_ready) begin
       chosen_word = apply_word;
-      step_word = request[apply_run].base + acc_word_t'(apply_word);
-      step_groups = shape_groups(apply_remainder, apply_word, apply_words);
-      step_gradient = request[apply_run].park + gradient_word_t'(apply_word);
-      step_weight = {!factor[apply_run][31], factor[apply_run][30:0]};
-      step_slot = request[apply_run].slot;
-      step_destination = request[apply_run].destination;
-      issued = '{
+      candidate_word = request[apply_run].base + acc_word_t'(apply_word);
+      candidate_groups = shape_groups(apply_remainder, apply_word, apply_words);
+      candidate_gradient = request[apply_run].park + gradient_word_t'(apply_word);
+      candidate_weight = {!factor[apply_run][31], factor[apply_run][30:0]};
+      candidate_slot = request[apply_run].slot;
+      candidate_destination = request[apply_run].destination;
+      candidate_shadow = '{
           square: 1'b0,
           set: 1'b0,
           first: 1'b0,
@@ -315,13 +338,13 @@ module mk_optimizer
       };
     end else begin
       chosen_word = square_word[square_pick];
-      step_word = request[square_run].base + acc_word_t'(chosen_word);
-      step_groups = shape_groups(square_remainder, chosen_word, square_words);
-      step_gradient = request[square_run].park + gradient_word_t'(chosen_word);
-      step_weight = '0;
-      step_slot = request[square_run].slot;
-      step_destination = request[square_run].destination;
-      issued = '{
+      candidate_word = request[square_run].base + acc_word_t'(chosen_word);
+      candidate_groups = shape_groups(square_remainder, chosen_word, square_words);
+      candidate_gradient = request[square_run].park + gradient_word_t'(chosen_word);
+      candidate_weight = '0;
+      candidate_slot = request[square_run].slot;
+      candidate_destination = request[square_run].destination;
+      candidate_shadow = '{
           square: 1'b1,
           set: square_pick,
           first: chosen_word == '0,
@@ -332,14 +355,37 @@ module mk_optimizer
     end
   end
 
-  assign square_take = issue && step_square ? SETS'(1) << square_pick : '0;
+  assign square_take = load && candidate_square ? SETS'(1) << square_pick : '0;
+
+  // offered step
+  always_ff @(posedge opt_clk) begin
+    if (!rst_n) offer_valid <= 1'b0;
+    else if (load) offer_valid <= 1'b1;
+    else if (issue) offer_valid <= 1'b0;
+  end
+
+  always_ff @(posedge opt_clk) begin
+    if (load) begin
+      offer_square <= candidate_square;
+      step_word <= candidate_word;
+      step_groups <= candidate_groups;
+      step_gradient <= candidate_gradient;
+      step_weight <= candidate_weight;
+      step_slot <= candidate_slot;
+      step_destination <= candidate_destination;
+      offer_shadow <= candidate_shadow;
+    end
+  end
+
+  assign step_valid  = rst_n && offer_valid;
+  assign step_square = offer_square;
 
   // run state
   logic apply_end;
   logic apply_written;
   logic done_take;
 
-  assign apply_end = (issue && !step_square && apply_last) || apply_pass;
+  assign apply_end = (load && !candidate_square && apply_last) || apply_pass;
   assign apply_written = shadow_valid[LAST_STAGE] && !shadow[LAST_STAGE].square &&
       shadow[LAST_STAGE].last;
   assign done_valid = done_pointer != apply_pointer && written[done_run];
@@ -369,7 +415,7 @@ module mk_optimizer
       end
 
       if (apply_end) apply_word <= '0;
-      else if (issue && !step_square) apply_word <= apply_word + word_count_t'(1);
+      else if (load && !candidate_square) apply_word <= apply_word + word_count_t'(1);
 
       if (intake) begin
         scalar_done[alloc_run] <= 1'b0;
@@ -379,8 +425,8 @@ module mk_optimizer
       if (apply_written) written[shadow[LAST_STAGE].run] <= 1'b1;
       if (apply_pass) written[apply_run] <= 1'b1;
 
-      // the parked row is read by the apply steps alone
-      park_free <= apply_end;
+      // the parked row is read by the apply steps alone, the last of them as it issues
+      park_free <= (issue && !offer_square && offer_shadow.last) || apply_pass;
     end
   end
 

@@ -33,6 +33,7 @@ module mk_optimizer_chk
     input logic                     fold_valid,
     input logic                     fold_set,
     input logic [              1:0] set_unwritten,
+    input logic                     apply_load,
     input logic                     apply_scalar_done,
     input logic                     done_written
 );
@@ -82,8 +83,7 @@ module mk_optimizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) fold_valid |-> !set_unwritten[fold_set]);
 
   apply_after_scalar :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && !step_square |-> apply_scalar_done);
+  assert property (@(posedge clk) disable iff (!rst_n) apply_load |-> apply_scalar_done);
 
   drain_after_apply :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_written);
@@ -132,10 +132,11 @@ bind mk_optimizer mk_optimizer_chk #(
     .apply_pointer(apply_pointer),
     .done_pointer(done_pointer),
     .set_pending(set_pending),
-    .issued_set(issued.set),
+    .issued_set(offer_shadow.set),
     .fold_valid(fold_valid),
     .fold_set(fold_set),
     .set_unwritten(set_unwritten),
+    .apply_load(load && !candidate_square),
     .apply_scalar_done(scalar_done[apply_run]),
     .done_written(written[done_run])
 );
