@@ -112,7 +112,7 @@ module mk_optimizer
   function automatic group_mask_t shape_groups(logic [5:0] remainder, word_count_t word,
                                                word_count_t words);
     if (word != words - word_count_t'(1) || remainder == '0) return '1;
-    return group_mask_t'(((2 * LANE_GROUPS)'(1) << ((remainder + 6'd7) >> 3)) - 1'b1);
+    return group_mask_t'(((2 * LANE_GROUPS)'(1) << ((7'(remainder) + 7'd7) >> 3)) - 1'b1);
   endfunction
 
   function automatic lane_count_t shape_lanes(logic [5:0] remainder, word_count_t word,

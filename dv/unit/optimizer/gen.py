@@ -295,6 +295,10 @@ def main():
     job(Phase(rng, 3, FP32, 100, row_percent=50, word_percent=60), 30,
         lambda: rng.randint(1, 4), ordinary, positive)
 
+    # a last word whose last lane group is partly used
+    job(Phase(rng, 0, FP16, 61), 12, lambda: rng.randint(1, 3), ordinary, positive)
+    job(Phase(rng, 1, FP32, 185), 12, lambda: rng.randint(1, 3), ordinary, positive)
+
     # the widest rows, square steps of two runs interleaved, the drain held back
     job(Phase(rng, 1, FP32, 1024, row_percent=30, word_percent=40), 8,
         lambda: rng.randint(1, 3), ordinary, positive)
