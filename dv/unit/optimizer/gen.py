@@ -295,6 +295,9 @@ def main():
     job(Phase(rng, 3, FP32, 100, row_percent=50, word_percent=60), 30,
         lambda: rng.randint(1, 4), ordinary, positive)
 
+    # short runs back to back, so that folds wait for the fold tree
+    job(Phase(rng, 2, FP16, 64), 48, lambda: 1, ordinary, positive, formats=(FP16, BF16))
+
     # a last word whose last lane group is partly used
     job(Phase(rng, 0, FP16, 61), 12, lambda: rng.randint(1, 3), ordinary, positive)
     job(Phase(rng, 1, FP32, 185), 12, lambda: rng.randint(1, 3), ordinary, positive)

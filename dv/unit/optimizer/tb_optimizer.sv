@@ -6,7 +6,6 @@ module tb_optimizer;
   localparam int RESET_CYCLES = 5;
   localparam int NO_ITEM = 32'hFFFF_FFFF;
   localparam int ITEM_MOMENTUM = 4;
-  localparam int ITEM_PARK = 5;
   localparam int ITEM_RUN = 6;
   localparam int ITEM_CLOSE = 7;
 
@@ -215,6 +214,7 @@ module tb_optimizer;
   logic sampled_scalar;
   logic [31:0] sampled_step;
   int square_overlap;
+  int fold_waits;
 
   task automatic compare_twin();
     if (step.ready !== twin_step.ready || close.ready !== twin_close.ready ||
@@ -256,6 +256,7 @@ module tb_optimizer;
         u_dut.u_optimizer.shadow[1].set != u_dut.u_optimizer.shadow[2].set) begin
       square_overlap++;
     end
+    if (u_dut.u_optimizer.fold_valid && !u_dut.u_optimizer.fold_ready) fold_waits++;
     if (drain.bag_valid || drain.word_valid || events.bags_discarded != '0) begin
       $fatal(1, "bag drain in an adagrad phase at cycle %0d", cycle);
     end
@@ -644,6 +645,7 @@ module tb_optimizer;
     words_checked = 0;
     steps_sent = 0;
     square_overlap = 0;
+    fold_waits = 0;
     jobs.active = '0;
     jobs.aborted = '0;
     for (int slot = 0; slot < JOB_SLOTS; slot++) jobs.job[slot] = '0;
@@ -663,7 +665,9 @@ module tb_optimizer;
     $display("%0d phases, %0d runs, %0d steps, %0d row words checked in %0d cycles", phase_count,
              runs_checked, steps_sent, words_checked, cycle);
     $display("square steps of two runs interleaved in %0d cycles", square_overlap);
+    $display("a fold waited for the fold tree in %0d cycles", fold_waits);
     if (square_overlap == 0) $fatal(1, "square steps of two runs never interleaved");
+    if (fold_waits == 0) $fatal(1, "no fold waited for the fold tree");
     $display("PASS");
     $finish;
   end
