@@ -62,10 +62,10 @@ module mk_optimizer
     run_t run;
   } shadow_t;
 
-  // The unit runs on its own gated clock, on only in adagrad jobs and while runs are in it
+  // The unit clock runs only in adagrad jobs and while runs are in the unit.
   logic adagrad_job;
   logic gate_enable;
-  logic opt_clk;
+  logic unit_clk;
 
   always_comb begin
     adagrad_job = 1'b0;
@@ -80,7 +80,7 @@ module mk_optimizer
       .clk(clk),
       .enable(gate_enable),
       .test_enable(1'b0),
-      .gated_clk(opt_clk)
+      .gated_clk(unit_clk)
   );
 
   // run table, filled in close order and emptied by the drain
@@ -91,21 +91,21 @@ module mk_optimizer
   logic [31:0] momentum[RUNS];
   logic [31:0] factor[RUNS];
 
-  pointer_t alloc_pointer;
+  pointer_t intake_pointer;
   pointer_t fold_pointer;
   pointer_t apply_pointer;
   pointer_t done_pointer;
   logic intake;
-  run_t alloc_run;
+  run_t intake_run;
   run_t fold_run;
   run_t apply_run;
   run_t done_run;
 
-  assign alloc_run = alloc_pointer[RUN_WIDTH-1:0];
+  assign intake_run = intake_pointer[RUN_WIDTH-1:0];
   assign fold_run = fold_pointer[RUN_WIDTH-1:0];
   assign apply_run = apply_pointer[RUN_WIDTH-1:0];
   assign done_run = done_pointer[RUN_WIDTH-1:0];
-  assign intake_ready = rst_n && alloc_pointer - done_pointer != pointer_t'(RUNS);
+  assign intake_ready = rst_n && intake_pointer - done_pointer != pointer_t'(RUNS);
   assign intake = intake_valid && intake_ready;
 
   // lanes of a word of the row, from the elements in its last word
@@ -129,12 +129,12 @@ module mk_optimizer
 
   assign issue = step_valid && step_ready;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (!rst_n) shadow_valid <= '0;
     else shadow_valid <= {shadow_valid[LAST_STAGE-1:1], issue};
   end
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     shadow[1] <= offer_shadow;
     for (int unsigned stage = 2; stage <= LAST_STAGE; stage++) shadow[stage] <= shadow[stage-1];
   end
@@ -179,7 +179,7 @@ module mk_optimizer
   assign written_first = shadow[WRITE_STAGE].first;
   assign written_lanes = shadow[WRITE_STAGE].lanes;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (square_written) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_count_t'(lane) < written_lanes) sums[written_set][lane] <= products[lane];
@@ -202,7 +202,7 @@ module mk_optimizer
 
   pointer_t unfolded;
 
-  assign unfolded = alloc_pointer - fold_pointer;
+  assign unfolded = intake_pointer - fold_pointer;
 
   for (genvar set = 0; set < SETS; set++) begin : g_context
     logic own_set;
@@ -240,15 +240,15 @@ module mk_optimizer
   assign fold_groups = request[fold_run].words > word_count_t'(1) ? '1 : shape_groups(
       jobs.job[request[fold_run].slot].table_desc.dim[5:0], '0, word_count_t'(1)
   );
-  assign fold_valid = fold_pointer != alloc_pointer && !skip[fold_run] &&
+  assign fold_valid = fold_pointer != intake_pointer && !skip[fold_run] &&
       square_done[fold_set] && !set_unwritten[fold_set];
   assign fold_take = fold_valid && fold_ready;
-  assign fold_pass = fold_pointer != alloc_pointer && skip[fold_run];
+  assign fold_pass = fold_pointer != intake_pointer && skip[fold_run];
 
   mk_opt_fold #(
       .TAG_WIDTH(RUN_WIDTH)
   ) u_fold (
-      .clk(opt_clk),
+      .clk(unit_clk),
       .rst_n(rst_n),
       .valid(fold_valid),
       .ready(fold_ready),
@@ -265,7 +265,7 @@ module mk_optimizer
   mk_opt_scalar #(
       .TAG_WIDTH(RUN_WIDTH)
   ) u_scalar (
-      .clk(opt_clk),
+      .clk(unit_clk),
       .rst_n(rst_n),
       .valid(fold_result_valid),
       .s(fold_result),
@@ -358,13 +358,13 @@ module mk_optimizer
   assign square_take = load && candidate_square ? SETS'(1) << square_pick : '0;
 
   // offered step
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (!rst_n) offer_valid <= 1'b0;
     else if (load) offer_valid <= 1'b1;
     else if (issue) offer_valid <= 1'b0;
   end
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (load) begin
       offer_square <= candidate_square;
       step_word <= candidate_word;
@@ -391,9 +391,9 @@ module mk_optimizer
   assign done_valid = done_pointer != apply_pointer && written[done_run];
   assign done_take = done_valid && done_ready;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (!rst_n) begin
-      alloc_pointer <= '0;
+      intake_pointer <= '0;
       fold_pointer <= '0;
       apply_pointer <= '0;
       done_pointer <= '0;
@@ -404,7 +404,7 @@ module mk_optimizer
       written <= '0;
       park_free <= 1'b0;
     end else begin
-      if (intake) alloc_pointer <= alloc_pointer + pointer_t'(1);
+      if (intake) intake_pointer <= intake_pointer + pointer_t'(1);
       if (fold_take || fold_pass) fold_pointer <= fold_pointer + pointer_t'(1);
       if (apply_end) apply_pointer <= apply_pointer + pointer_t'(1);
       if (done_take) done_pointer <= done_pointer + pointer_t'(1);
@@ -418,8 +418,8 @@ module mk_optimizer
       else if (load && !candidate_square) apply_word <= apply_word + word_count_t'(1);
 
       if (intake) begin
-        scalar_done[alloc_run] <= 1'b0;
-        written[alloc_run] <= 1'b0;
+        scalar_done[intake_run] <= 1'b0;
+        written[intake_run] <= 1'b0;
       end
       if (scalar_valid) scalar_done[scalar_tag] <= 1'b1;
       if (apply_written) written[shadow[LAST_STAGE].run] <= 1'b1;
@@ -430,11 +430,11 @@ module mk_optimizer
     end
   end
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (intake) begin
-      request[alloc_run] <= intake_request;
-      skip[alloc_run] <= intake_skip;
-      momentum[alloc_run] <= intake_momentum;
+      request[intake_run] <= intake_request;
+      skip[intake_run] <= intake_skip;
+      momentum[intake_run] <= intake_momentum;
     end
     if (scalar_valid) begin
       momentum[scalar_tag] <= scalar_next;
@@ -446,6 +446,6 @@ module mk_optimizer
   assign done_skip = skip[done_run];
   assign done_momentum = momentum[done_run];
 
-  assign busy = alloc_pointer != done_pointer || shadow_valid != '0 || park_free;
+  assign busy = intake_pointer != done_pointer || shadow_valid != '0 || park_free;
 
 endmodule

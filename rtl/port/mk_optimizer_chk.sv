@@ -24,7 +24,7 @@ module mk_optimizer_chk
     input logic           [31:0] done_momentum,
     input logic                  park_free,
 
-    input logic [POINTER_WIDTH-1:0] alloc_pointer,
+    input logic [POINTER_WIDTH-1:0] intake_pointer,
     input logic [POINTER_WIDTH-1:0] fold_pointer,
     input logic [POINTER_WIDTH-1:0] apply_pointer,
     input logic [POINTER_WIDTH-1:0] done_pointer,
@@ -63,9 +63,9 @@ module mk_optimizer_chk
   logic [POINTER_WIDTH-1:0] unfolded;
   logic [POINTER_WIDTH-1:0] unapplied;
 
-  assign held = alloc_pointer - done_pointer;
-  assign unfolded = alloc_pointer - fold_pointer;
-  assign unapplied = alloc_pointer - apply_pointer;
+  assign held = intake_pointer - done_pointer;
+  assign unfolded = intake_pointer - fold_pointer;
+  assign unapplied = intake_pointer - apply_pointer;
 
   table_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= RUNS);
@@ -127,7 +127,7 @@ bind mk_optimizer mk_optimizer_chk #(
     .done_skip(done_skip),
     .done_momentum(done_momentum),
     .park_free(park_free),
-    .alloc_pointer(alloc_pointer),
+    .intake_pointer(intake_pointer),
     .fold_pointer(fold_pointer),
     .apply_pointer(apply_pointer),
     .done_pointer(done_pointer),

@@ -113,24 +113,24 @@ module mk_reduce
   assign step_sum_read = step_reads && !step_max;
 
   // optimizer steps take the lanes ahead of unpack steps
-  logic opt_valid;
-  logic opt_ready;
-  logic opt_accept;
-  logic opt_square;
-  acc_word_t opt_word;
-  group_mask_t opt_groups;
-  gradient_word_t opt_gradient;
-  logic [31:0] opt_weight;
-  slot_t opt_slot;
-  destination_t opt_destination;
+  logic optimizer_valid;
+  logic optimizer_ready;
+  logic optimizer_accept;
+  logic optimizer_square;
+  acc_word_t optimizer_word;
+  group_mask_t optimizer_groups;
+  gradient_word_t optimizer_gradient;
+  logic [31:0] optimizer_weight;
+  slot_t optimizer_slot;
+  destination_t optimizer_destination;
   logic issue;
   acc_word_t issue_word;
   group_mask_t issue_groups;
-  row_format_e opt_format;
+  row_format_e optimizer_format;
 
-  assign issue_word   = opt_valid ? opt_word : step.word;
-  assign issue_groups = opt_valid ? opt_groups : step_groups;
-  assign opt_format   = jobs.job[opt_slot].table_desc.format;
+  assign issue_word = optimizer_valid ? optimizer_word : step.word;
+  assign issue_groups = optimizer_valid ? optimizer_groups : step_groups;
+  assign optimizer_format = jobs.job[optimizer_slot].table_desc.format;
 
   // step pipeline, one stage per cycle from the tile read to the write
   logic [SCATTER_WRITE_STAGE:1] stage_valid;
@@ -149,12 +149,12 @@ module mk_reduce
   end
 
   always_ff @(posedge clk) begin
-    if (opt_accept) begin
+    if (optimizer_accept) begin
       stage[1] <= '{
-          word: opt_word,
-          bag: opt_word,
-          slot: opt_slot,
-          groups: opt_groups,
+          word: optimizer_word,
+          bag: optimizer_word,
+          slot: optimizer_slot,
+          groups: optimizer_groups,
           max_mode: 1'b0,
           first_row: 1'b0,
           bag_end: 1'b0,
@@ -162,12 +162,12 @@ module mk_reduce
           scatter: 1'b1
       };
       scatter_stage[1] <= '{
-          write: !opt_square,
+          write: !optimizer_square,
           occurrence_end: 1'b0,
-          destination: opt_destination,
+          destination: optimizer_destination,
           flag: 1'b0,
-          round_half: !opt_square && opt_format == FORMAT_FP16,
-          round_brain: !opt_square && opt_format == FORMAT_BF16
+          round_half: !optimizer_square && optimizer_format == FORMAT_FP16,
+          round_brain: !optimizer_square && optimizer_format == FORMAT_BF16
       };
     end else if (accept) begin
       stage[1] <= '{
@@ -217,7 +217,7 @@ module mk_reduce
   // cycle, because scatter steps write one stage later. The two kinds never share a job.
   logic kind_change;
 
-  assign kind_change = !opt_valid && !step_scatter && stage_valid[1] && stage[1].scatter;
+  assign kind_change = !optimizer_valid && !step_scatter && stage_valid[1] && stage[1].scatter;
 
   // max steps read the accumulator late, so the old value meets the product at the write stage
   group_mask_t max_read_groups;
@@ -263,15 +263,16 @@ module mk_reduce
   assign drain_starved = read_request && !read_pending && !word_valid_q;
 
   // steps win the read ports unless the drain output register is empty
-  assign step.ready = rst_n && !opt_valid && !hazard &&
+  assign step.ready = rst_n && !optimizer_valid && !hazard &&
       !(step_sum_read && (step_groups & max_read_groups) != '0) &&
       !(drain_starved && step_reads) && !((step_update || step_adagrad) && step_hold) &&
       !kind_change;
-  assign opt_ready = rst_n && !hazard && (opt_groups & max_read_groups) == '0 && !drain_starved;
+  assign optimizer_ready = rst_n && !hazard && (optimizer_groups & max_read_groups) == '0 &&
+      !drain_starved;
   assign accept = step.valid && step.ready;
-  assign opt_accept = opt_valid && opt_ready;
-  assign issue = accept || opt_accept;
-  assign step_read = (accept && step_sum_read) || opt_accept;
+  assign optimizer_accept = optimizer_valid && optimizer_ready;
+  assign issue = accept || optimizer_accept;
+  assign step_read = (accept && step_sum_read) || optimizer_accept;
   assign drain_read = drain_possible && !step_read && max_read_groups == '0;
 
   always_ff @(posedge clk) begin
@@ -380,14 +381,14 @@ module mk_reduce
     assign gradient_write_enable[group] = accept && (step_gradient_load || step_park) &&
         step_data_groups[group];
     assign gradient_read_enable[group] = (accept && step_update && step_groups[group]) ||
-        (opt_accept && !opt_square && opt_groups[group]);
+        (optimizer_accept && !optimizer_square && optimizer_groups[group]);
 
     mk_reduce_group #(
         .LANE_GATING(LANE_GATING)
     ) u_group (
         .clk(clk),
         .load(issue && issue_groups[group]),
-        .weight(opt_valid ? opt_weight : step.weight),
+        .weight(optimizer_valid ? optimizer_weight : step.weight),
         .value(step.value[group*GROUP_LANES+:GROUP_LANES]),
         .addend_read(step_run ? step_updated : step_join || (!step_max && !step.first_row)),
         .addend_negative(step_max && !step_scatter),
@@ -400,17 +401,17 @@ module mk_reduce
         .take_max(take_max),
         .gradient_operand(step_update),
         .addend_value(step_open),
-        .keep_value(!opt_valid && step_open && occurrence_failed),
+        .keep_value(!optimizer_valid && step_open && occurrence_failed),
         .gradient_write_enable(gradient_write_enable[group]),
         .gradient_write_address(step_park ? gradient_address : step.word[GRADIENT_WORD_WIDTH-1:0]),
         .gradient_read_enable(gradient_read_enable[group]),
-        .gradient_read_address(opt_valid ? opt_gradient : gradient_address),
+        .gradient_read_address(optimizer_valid ? optimizer_gradient : gradient_address),
         .result_load(result_load[group]),
         .scatter_write(scatter_write),
         .round_half(scatter_stage[SCATTER_WRITE_STAGE].round_half),
         .round_brain(scatter_stage[SCATTER_WRITE_STAGE].round_brain),
-        .square(opt_valid && opt_square),
-        .apply(opt_valid && !opt_square),
+        .square(optimizer_valid && optimizer_square),
+        .apply(optimizer_valid && !optimizer_square),
         .lane_sum(square_addend[group*GROUP_LANES+:GROUP_LANES]),
         .result(products[group*GROUP_LANES+:GROUP_LANES])
     );
@@ -519,15 +520,15 @@ module mk_reduce
       .intake_request(intake_request),
       .intake_skip(intake_skip),
       .intake_momentum(intake_momentum),
-      .step_valid(opt_valid),
-      .step_ready(opt_ready),
-      .step_square(opt_square),
-      .step_word(opt_word),
-      .step_groups(opt_groups),
-      .step_gradient(opt_gradient),
-      .step_weight(opt_weight),
-      .step_slot(opt_slot),
-      .step_destination(opt_destination),
+      .step_valid(optimizer_valid),
+      .step_ready(optimizer_ready),
+      .step_square(optimizer_square),
+      .step_word(optimizer_word),
+      .step_groups(optimizer_groups),
+      .step_gradient(optimizer_gradient),
+      .step_weight(optimizer_weight),
+      .step_slot(optimizer_slot),
+      .step_destination(optimizer_destination),
       .addend(square_addend),
       .products(products),
       .done_valid(done_valid),

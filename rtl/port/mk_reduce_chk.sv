@@ -25,8 +25,8 @@ module mk_reduce_chk
     input group_mask_t         step_write_groups,
 
     // optimizer steps, which take the lanes ahead of unpack steps
-    input logic        opt_accept,
-    input logic        opt_square,
+    input logic        optimizer_accept,
+    input logic        optimizer_square,
     input acc_word_t   issue_word,
     input group_mask_t issue_groups,
 
@@ -127,10 +127,10 @@ module mk_reduce_chk
   assign step_adagrad = step_scatter.kind == ENTRY_MOMENTUM ||
       step_scatter.kind == ENTRY_PARK || step_scatter.kind == ENTRY_RUN_GRADIENT;
   assign accept = step_valid && step_ready;
-  assign issue = accept || opt_accept;
+  assign issue = accept || optimizer_accept;
 
   one_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept && opt_accept));
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && optimizer_accept));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +142,7 @@ module mk_reduce_chk
         issue
       };
     end
-    flight_scatter[1] <= step_scatter_kind || opt_accept;
+    flight_scatter[1] <= step_scatter_kind || optimizer_accept;
     flight_word[1] <= issue_word;
     flight_groups[1] <= issue_groups;
     for (int unsigned position = 2; position <= SCATTER_WRITE_STAGE; position++) begin
@@ -357,7 +357,8 @@ module mk_reduce_chk
 
   gradient_read_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gradient_read_enable != '0 |-> (accept && step_update) || (opt_accept && !opt_square));
+      gradient_read_enable != '0 |->
+      (accept && step_update) || (optimizer_accept && !optimizer_square));
 
   gradient_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -543,7 +544,8 @@ module mk_reduce_chk
 
   // an adagrad run writes its momentum only when it ran the optimizer
   row_momentum :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row.momentum_valid |-> !row.failed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row.momentum_valid |-> !row.failed);
 
   flag_once :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(rows_flagged) <= 1);
@@ -571,8 +573,8 @@ bind mk_reduce mk_reduce_chk #(
     .step_scatter(step.scatter),
     .step_error(step.error),
     .step_write_groups(step_groups),
-    .opt_accept(opt_accept),
-    .opt_square(opt_square),
+    .optimizer_accept(optimizer_accept),
+    .optimizer_square(optimizer_square),
     .issue_word(issue_word),
     .issue_groups(issue_groups),
     .tile_read_enable(tile_read_enable),
