@@ -24,10 +24,21 @@ rtl/fp/mk_fp_widen.sv
 rtl/fp/mk_fp_dequant.sv
 rtl/fp/mk_fp_fma.sv
 rtl/fp/mk_fp_max.sv
+rtl/fp/mk_fp_divide_step.sv
+rtl/fp/mk_fp_divide.sv
+rtl/fp/mk_fp_add.sv
+rtl/fp/mk_fp_sqrt_step.sv
+rtl/fp/mk_fp_sqrt.sv
+rtl/fp/mk_fp_quotient.sv
+rtl/fp/mk_opt_fold.sv
+rtl/fp/mk_opt_fold_chk.sv
+rtl/fp/mk_opt_scalar.sv
 rtl/port/mk_unpack.sv
 rtl/port/mk_unpack_chk.sv
 rtl/port/mk_reduce_group.sv
 rtl/port/mk_reduce_bags.sv
 rtl/port/mk_reduce_rows.sv
+rtl/port/mk_optimizer.sv
 rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_chk.sv
+rtl/port/mk_optimizer_chk.sv

@@ -346,7 +346,10 @@ module tb_lanes;
         closing: '0,
         base: acc_word_t'(2),
         words: bag_words(dim_t'(dim)),
-        address: '0
+        address: '0,
+        adagrad: 1'b0,
+        park: '0,
+        momentum_address: '0
     };
     do @(posedge clk); while (!close.ready);
     #1 close.valid = 1'b0;
