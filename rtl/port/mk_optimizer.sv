@@ -443,7 +443,8 @@ module mk_optimizer
   end
 
   assign done_request = request[done_run];
-  assign done_skip = skip[done_run];
+  // a run of a job aborted before its row goes to the writer leaves its row and momentum alone
+  assign done_skip = skip[done_run] || jobs.aborted[request[done_run].slot];
   assign done_momentum = momentum[done_run];
 
   assign busy = intake_pointer != done_pointer || shadow_valid != '0 || park_free;

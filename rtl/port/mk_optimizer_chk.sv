@@ -20,7 +20,6 @@ module mk_optimizer_chk
     input logic                  done_valid,
     input logic                  done_ready,
     input close_request_t        done_request,
-    input logic                  done_skip,
     input logic           [31:0] done_momentum,
     input logic                  park_free,
 
@@ -38,8 +37,7 @@ module mk_optimizer_chk
     input logic                     done_written
 );
 
-  // Handshakes. An optimizer step may change while it waits, because an apply step that becomes
-  // ready goes ahead of a square step, and a run's skip flag follows an abort.
+  // Handshakes. A run's skip flag follows an abort while it waits.
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !intake_ready && !step_valid);
 
@@ -52,7 +50,7 @@ module mk_optimizer_chk
   done_stable :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=>
       done_valid && $stable(
-      {done_request, done_skip, done_momentum}
+      {done_request, done_momentum}
   ));
 
   step_lanes :
@@ -124,7 +122,6 @@ bind mk_optimizer mk_optimizer_chk #(
     .done_valid(done_valid),
     .done_ready(done_ready),
     .done_request(done_request),
-    .done_skip(done_skip),
     .done_momentum(done_momentum),
     .park_free(park_free),
     .intake_pointer(intake_pointer),
