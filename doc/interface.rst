@@ -200,6 +200,11 @@ arrays and writes output vectors and completion records.
      - 1
      - Up to 16 beats of 32 bytes, ``wstrb`` covering exactly the output bytes.
 
+Array reads cover only the 32-byte beats that hold entries the job uses: the
+offsets 0 to ``BAGS``, and the index and weight entries at the positions from
+the first offset to below the largest offset read. No beat past the end of an
+array is read, and a job that ends early reads less.
+
 Reads on one ID return in order. Up to 128 output bursts can be awaiting their
 write responses. Output writes of different bags may be issued and completed
 in any order. Every byte of an output vector is written exactly
@@ -533,7 +538,8 @@ Interrupt causes
      - The queue halts.
    * - 3
      - ``LOG``
-     - An entry is added to the error log.
+     - An entry is added to the error log. An entry dropped because the log
+       is full does not set it.
    * - 4
      - ``ABORT_IGNORED``
      - An abort is ignored.
@@ -719,6 +725,9 @@ of the address space continues at address 0.
 
 The output vector of bag *b* is written at ``OUTPUT_BASE`` + *b* x
 ``OUTPUT_STRIDE``: dim elements of 4 bytes (FP32) or 2 bytes (FP16, BF16).
+Output addresses are also computed modulo 2^48. A vector that runs past the
+top continues at address 0, and its bursts are split there as at any 4 KB
+boundary. The descriptor checks do not bound the last output address.
 
 Arithmetic
 ----------
@@ -816,7 +825,10 @@ written.
 
 A halted queue fetches no descriptor and writes no completion record. Jobs in
 the slots run to their end and are dropped without records. Records already
-acknowledged stay counted in ``CQ_TAIL``. Software recovers by waiting for
+acknowledged stay counted in ``CQ_TAIL``, and so does a record whose write was
+issued before the halt and is answered without error after it. Records are
+counted in sequence order, so no record behind one whose write failed is
+counted. Software recovers by waiting for
 ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again. Until
 ``RING_ENABLE`` is cleared, descriptors posted but not fetched keep the job
 engine's clock running and a Q-Channel request is denied.
@@ -926,7 +938,7 @@ A completion record is 32 bytes.
      - Decreasing offsets or an oversized bag.
    * - 6
      - ARRAY_ERROR
-     - Error response on an offset, index or weight read.
+     - Error response on an offset (Adagrad: bag-number), index or weight read.
    * - 7
      - INVALID
      - Invalid descriptor.
@@ -1198,7 +1210,9 @@ positions are not consecutive (unsorted input) gets one step per run, applied
 in position order.
 
 A position contributes unless its bag number is at or beyond ``BAGS`` or the
-read of its gradient vector returns SLVERR or DECERR. A position that does not
+read of its gradient vector returns SLVERR or DECERR. A position whose index
+is out of range is removed whatever its bag number, and is logged with code 1
+only. A position that does not
 contribute stays in its run and does not split it.
 
 Arithmetic
@@ -1244,9 +1258,12 @@ positions share a bag). It then writes the row and, after it, the momentum
 (one beat with a 4-byte strobe). The row's write bursts are split at 4 KB,
 and the first is issued only when the row's new value is complete.
 
-A run of a row whose previous run is still being written waits until both
-writes of that run have their last response, and then reads the row and the
-momentum again. Positions of one run are never merged with another run of the
+A run issues its momentum read, then its row read, then the gradient reads
+of its positions in position order. A run that fails or has no contributing
+position writes nothing and ends without waiting for any write response. A run
+of a row whose previous run is still being written waits until both writes of
+that run have their last response, and then reads the row and the momentum
+again. Positions of one run are never merged with another run of the
 same row, even when the two runs follow each other in the port (a row *r*
 whose runs are separated by a run of a row on the other port). Reads and writes
 of a run are never looked up in the cache and never coalesce.
@@ -1284,7 +1301,10 @@ Errors
      - Same
 
 A position is flagged at most once, whatever the number of its causes, and
-every flagged position counts in ``FLAGGED_ROWS``. Read errors are reported
+every flagged position counts in ``FLAGGED_ROWS``. The gradient reads of a run
+whose row or momentum read fails are still issued, and each of them that
+returns an error is logged. The momentum write of a run is issued after the
+last burst of its row write. Read errors are reported
 when the read is released in the port's issue order, as in scatter-add jobs,
 and a read of a job that is already aborted at that point is discarded
 without a report.
@@ -1312,7 +1332,7 @@ The job commits only after every row and momentum write has its response.
 ``BAGS_WRITTEN`` follows the scatter-add rule. ``COUNT_ROWS_WRITTEN`` counts
 one per run written, once the last response of both its row write and its
 momentum write has arrived. ``COUNT_BYTES`` counts every R beat of the job's
-array, momentum, row and gradient reads on the row managers, and
+momentum, row and gradient reads on the row managers, and
 ``COUNT_STALLS`` counts the cycles in which a port had a momentum, row or
 gradient read to allocate that its reorder buffer did not take. Nothing is
 added to ``COUNT_HITS`` or ``COUNT_COALESCED``. The Q-Channel condition
@@ -1372,7 +1392,9 @@ Power
 
 With ``CLOCK_GATING`` set (its reset value), the clock of a unit with no work
 is stopped 16 cycles after its last busy cycle and restarted in the cycle that
-work arrives. Lane groups and memories are enabled only when used. Gating
+work arrives. Lane groups and memories are enabled only when used, and the
+update table and row writer of each port are clocked only while a
+scatter-add job holds a slot or they have work left from one. Gating
 never changes a result, a register value or a cycle of the port protocols.
 Writing 0 to ``CLOCK_GATING`` keeps every unit clock running, for debug.
 
