@@ -142,7 +142,10 @@ module mk_optimizer
   // A square step issues once the last step of its set is at the write stage, so the next word
   // of the same run reads the sum that step wrote. A step is chosen a cycle before it can issue,
   // and the set of the step on offer is busy until that step is written.
+  // set_pending is read by the bound checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SETS-1:0] set_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SETS-1:0] set_blocked;
   logic [SETS-1:0] set_unwritten;
 
