@@ -62,10 +62,10 @@ module mk_optimizer
     run_t run;
   } shadow_t;
 
-  // The unit runs on its own gated clock, on only in adagrad jobs and while runs are in it
+  // The unit clock runs only in adagrad jobs and while runs are in the unit.
   logic adagrad_job;
   logic gate_enable;
-  logic opt_clk;
+  logic unit_clk;
 
   always_comb begin
     adagrad_job = 1'b0;
@@ -80,7 +80,7 @@ module mk_optimizer
       .clk(clk),
       .enable(gate_enable),
       .test_enable(1'b0),
-      .gated_clk(opt_clk)
+      .gated_clk(unit_clk)
   );
 
   // run table, filled in close order and emptied by the drain
@@ -91,28 +91,28 @@ module mk_optimizer
   logic [31:0] momentum[RUNS];
   logic [31:0] factor[RUNS];
 
-  pointer_t alloc_pointer;
+  pointer_t intake_pointer;
   pointer_t fold_pointer;
   pointer_t apply_pointer;
   pointer_t done_pointer;
   logic intake;
-  run_t alloc_run;
+  run_t intake_run;
   run_t fold_run;
   run_t apply_run;
   run_t done_run;
 
-  assign alloc_run = alloc_pointer[RUN_WIDTH-1:0];
+  assign intake_run = intake_pointer[RUN_WIDTH-1:0];
   assign fold_run = fold_pointer[RUN_WIDTH-1:0];
   assign apply_run = apply_pointer[RUN_WIDTH-1:0];
   assign done_run = done_pointer[RUN_WIDTH-1:0];
-  assign intake_ready = rst_n && alloc_pointer - done_pointer != pointer_t'(RUNS);
+  assign intake_ready = rst_n && intake_pointer - done_pointer != pointer_t'(RUNS);
   assign intake = intake_valid && intake_ready;
 
   // lanes of a word of the row, from the elements in its last word
   function automatic group_mask_t shape_groups(logic [5:0] remainder, word_count_t word,
                                                word_count_t words);
     if (word != words - word_count_t'(1) || remainder == '0) return '1;
-    return group_mask_t'(((2 * LANE_GROUPS)'(1) << ((remainder + 6'd7) >> 3)) - 1'b1);
+    return group_mask_t'(((2 * LANE_GROUPS)'(1) << ((7'(remainder) + 7'd7) >> 3)) - 1'b1);
   endfunction
 
   function automatic lane_count_t shape_lanes(logic [5:0] remainder, word_count_t word,
@@ -125,37 +125,50 @@ module mk_optimizer
   logic [LAST_STAGE:1] shadow_valid;
   shadow_t shadow[1:LAST_STAGE];
   logic issue;
-  shadow_t issued;
+  shadow_t offer_shadow;
 
   assign issue = step_valid && step_ready;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (!rst_n) shadow_valid <= '0;
     else shadow_valid <= {shadow_valid[LAST_STAGE-1:1], issue};
   end
 
-  always_ff @(posedge opt_clk) begin
-    shadow[1] <= issued;
+  always_ff @(posedge unit_clk) begin
+    shadow[1] <= offer_shadow;
     for (int unsigned stage = 2; stage <= LAST_STAGE; stage++) shadow[stage] <= shadow[stage-1];
   end
 
-  // A set is busy while a square step of it is before the write stage, so the next word of the
-  // same run reads the sum that step wrote.
+  // A square step issues once the last step of its set is at the write stage, so the next word
+  // of the same run reads the sum that step wrote. A step is chosen a cycle before it can issue,
+  // and the set of the step on offer is busy until that step is written.
+  // set_pending is read by the bound checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SETS-1:0] set_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SETS-1:0] set_blocked;
   logic [SETS-1:0] set_unwritten;
+
+  logic offer_valid;
+  logic offer_square;
 
   always_comb begin
     set_pending   = '0;
+    set_blocked   = '0;
     set_unwritten = '0;
+    if (offer_valid && offer_square) begin
+      set_blocked[offer_shadow.set]   = 1'b1;
+      set_unwritten[offer_shadow.set] = 1'b1;
+    end
     for (int unsigned stage = 1; stage <= WRITE_STAGE; stage++) begin
       if (shadow_valid[stage] && shadow[stage].square) begin
         if (stage < WRITE_STAGE) set_pending[shadow[stage].set] = 1'b1;
+        if (stage < WRITE_STAGE - 1) set_blocked[shadow[stage].set] = 1'b1;
         set_unwritten[shadow[stage].set] = 1'b1;
       end
     end
   end
 
-  // lane sums
   // The first word of a run clears the lanes it does not write, so a row shorter than a word
   // leaves +0 in the lanes past its end.
   lane_data_t sums[SETS];
@@ -169,7 +182,7 @@ module mk_optimizer
   assign written_first = shadow[WRITE_STAGE].first;
   assign written_lanes = shadow[WRITE_STAGE].lanes;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (square_written) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_count_t'(lane) < written_lanes) sums[written_set][lane] <= products[lane];
@@ -192,7 +205,7 @@ module mk_optimizer
 
   pointer_t unfolded;
 
-  assign unfolded = alloc_pointer - fold_pointer;
+  assign unfolded = intake_pointer - fold_pointer;
 
   for (genvar set = 0; set < SETS; set++) begin : g_context
     logic own_set;
@@ -203,7 +216,7 @@ module mk_optimizer
     assign context_valid[set] = (own_set ? unfolded != '0 : unfolded > pointer_t'(1)) &&
         !skip[context_run[set]];
     assign square_done[set] = square_word[set] == request[context_run[set]].words;
-    assign square_ready[set] = context_valid[set] && !square_done[set] && !set_pending[set];
+    assign square_ready[set] = context_valid[set] && !square_done[set] && !set_blocked[set];
   end
 
   // older run first
@@ -230,15 +243,15 @@ module mk_optimizer
   assign fold_groups = request[fold_run].words > word_count_t'(1) ? '1 : shape_groups(
       jobs.job[request[fold_run].slot].table_desc.dim[5:0], '0, word_count_t'(1)
   );
-  assign fold_valid = fold_pointer != alloc_pointer && !skip[fold_run] &&
+  assign fold_valid = fold_pointer != intake_pointer && !skip[fold_run] &&
       square_done[fold_set] && !set_unwritten[fold_set];
   assign fold_take = fold_valid && fold_ready;
-  assign fold_pass = fold_pointer != alloc_pointer && skip[fold_run];
+  assign fold_pass = fold_pointer != intake_pointer && skip[fold_run];
 
   mk_opt_fold #(
       .TAG_WIDTH(RUN_WIDTH)
   ) u_fold (
-      .clk(opt_clk),
+      .clk(unit_clk),
       .rst_n(rst_n),
       .valid(fold_valid),
       .ready(fold_ready),
@@ -255,7 +268,7 @@ module mk_optimizer
   mk_opt_scalar #(
       .TAG_WIDTH(RUN_WIDTH)
   ) u_scalar (
-      .clk(opt_clk),
+      .clk(unit_clk),
       .rst_n(rst_n),
       .valid(fold_result_valid),
       .s(fold_result),
@@ -281,31 +294,44 @@ module mk_optimizer
   assign apply_words = request[apply_run].words;
   assign apply_remainder = jobs.job[request[apply_run].slot].table_desc.dim[5:0];
   assign apply_ready = apply_pointer != fold_pointer && !skip[apply_run] && scalar_done[apply_run];
-  assign apply_pass = apply_pointer != fold_pointer && skip[apply_run];
+  assign apply_pass = apply_pointer != fold_pointer && skip[apply_run] &&
+      !(offer_valid && !offer_square);
   assign apply_last = apply_word == apply_words - word_count_t'(1);
 
-  // step selection, apply steps first
+  // Step selection, apply steps first. The chosen step waits in a register, so the lanes' ready
+  // logic sees no path through the run table.
   run_t square_run;
   word_count_t square_words;
   word_count_t chosen_word;
   logic [5:0] square_remainder;
+  logic candidate_valid;
+  logic candidate_square;
+  logic load;
+  acc_word_t candidate_word;
+  group_mask_t candidate_groups;
+  gradient_word_t candidate_gradient;
+  logic [31:0] candidate_weight;
+  slot_t candidate_slot;
+  destination_t candidate_destination;
+  shadow_t candidate_shadow;
 
   assign square_run = context_run[square_pick];
   assign square_words = request[square_run].words;
   assign square_remainder = jobs.job[request[square_run].slot].table_desc.dim[5:0];
-  assign step_valid = rst_n && (apply_ready || square_valid);
-  assign step_square = !apply_ready;
+  assign candidate_valid = apply_ready || square_valid;
+  assign candidate_square = !apply_ready;
+  assign load = candidate_valid && (!offer_valid || issue);
 
   always_comb begin
     if (apply_ready) begin
       chosen_word = apply_word;
-      step_word = request[apply_run].base + acc_word_t'(apply_word);
-      step_groups = shape_groups(apply_remainder, apply_word, apply_words);
-      step_gradient = request[apply_run].park + gradient_word_t'(apply_word);
-      step_weight = {!factor[apply_run][31], factor[apply_run][30:0]};
-      step_slot = request[apply_run].slot;
-      step_destination = request[apply_run].destination;
-      issued = '{
+      candidate_word = request[apply_run].base + acc_word_t'(apply_word);
+      candidate_groups = shape_groups(apply_remainder, apply_word, apply_words);
+      candidate_gradient = request[apply_run].park + gradient_word_t'(apply_word);
+      candidate_weight = {!factor[apply_run][31], factor[apply_run][30:0]};
+      candidate_slot = request[apply_run].slot;
+      candidate_destination = request[apply_run].destination;
+      candidate_shadow = '{
           square: 1'b0,
           set: 1'b0,
           first: 1'b0,
@@ -315,13 +341,13 @@ module mk_optimizer
       };
     end else begin
       chosen_word = square_word[square_pick];
-      step_word = request[square_run].base + acc_word_t'(chosen_word);
-      step_groups = shape_groups(square_remainder, chosen_word, square_words);
-      step_gradient = request[square_run].park + gradient_word_t'(chosen_word);
-      step_weight = '0;
-      step_slot = request[square_run].slot;
-      step_destination = request[square_run].destination;
-      issued = '{
+      candidate_word = request[square_run].base + acc_word_t'(chosen_word);
+      candidate_groups = shape_groups(square_remainder, chosen_word, square_words);
+      candidate_gradient = request[square_run].park + gradient_word_t'(chosen_word);
+      candidate_weight = '0;
+      candidate_slot = request[square_run].slot;
+      candidate_destination = request[square_run].destination;
+      candidate_shadow = '{
           square: 1'b1,
           set: square_pick,
           first: chosen_word == '0,
@@ -332,22 +358,45 @@ module mk_optimizer
     end
   end
 
-  assign square_take = issue && step_square ? SETS'(1) << square_pick : '0;
+  assign square_take = load && candidate_square ? SETS'(1) << square_pick : '0;
+
+  // offered step
+  always_ff @(posedge unit_clk) begin
+    if (!rst_n) offer_valid <= 1'b0;
+    else if (load) offer_valid <= 1'b1;
+    else if (issue) offer_valid <= 1'b0;
+  end
+
+  always_ff @(posedge unit_clk) begin
+    if (load) begin
+      offer_square <= candidate_square;
+      step_word <= candidate_word;
+      step_groups <= candidate_groups;
+      step_gradient <= candidate_gradient;
+      step_weight <= candidate_weight;
+      step_slot <= candidate_slot;
+      step_destination <= candidate_destination;
+      offer_shadow <= candidate_shadow;
+    end
+  end
+
+  assign step_valid  = rst_n && offer_valid;
+  assign step_square = offer_square;
 
   // run state
   logic apply_end;
   logic apply_written;
   logic done_take;
 
-  assign apply_end = (issue && !step_square && apply_last) || apply_pass;
+  assign apply_end = (load && !candidate_square && apply_last) || apply_pass;
   assign apply_written = shadow_valid[LAST_STAGE] && !shadow[LAST_STAGE].square &&
       shadow[LAST_STAGE].last;
   assign done_valid = done_pointer != apply_pointer && written[done_run];
   assign done_take = done_valid && done_ready;
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (!rst_n) begin
-      alloc_pointer <= '0;
+      intake_pointer <= '0;
       fold_pointer <= '0;
       apply_pointer <= '0;
       done_pointer <= '0;
@@ -358,7 +407,7 @@ module mk_optimizer
       written <= '0;
       park_free <= 1'b0;
     end else begin
-      if (intake) alloc_pointer <= alloc_pointer + pointer_t'(1);
+      if (intake) intake_pointer <= intake_pointer + pointer_t'(1);
       if (fold_take || fold_pass) fold_pointer <= fold_pointer + pointer_t'(1);
       if (apply_end) apply_pointer <= apply_pointer + pointer_t'(1);
       if (done_take) done_pointer <= done_pointer + pointer_t'(1);
@@ -369,26 +418,26 @@ module mk_optimizer
       end
 
       if (apply_end) apply_word <= '0;
-      else if (issue && !step_square) apply_word <= apply_word + word_count_t'(1);
+      else if (load && !candidate_square) apply_word <= apply_word + word_count_t'(1);
 
       if (intake) begin
-        scalar_done[alloc_run] <= 1'b0;
-        written[alloc_run] <= 1'b0;
+        scalar_done[intake_run] <= 1'b0;
+        written[intake_run] <= 1'b0;
       end
       if (scalar_valid) scalar_done[scalar_tag] <= 1'b1;
       if (apply_written) written[shadow[LAST_STAGE].run] <= 1'b1;
       if (apply_pass) written[apply_run] <= 1'b1;
 
-      // the parked row is read by the apply steps alone
-      park_free <= apply_end;
+      // the parked row is read by the apply steps alone, the last of them as it issues
+      park_free <= (issue && !offer_square && offer_shadow.last) || apply_pass;
     end
   end
 
-  always_ff @(posedge opt_clk) begin
+  always_ff @(posedge unit_clk) begin
     if (intake) begin
-      request[alloc_run] <= intake_request;
-      skip[alloc_run] <= intake_skip;
-      momentum[alloc_run] <= intake_momentum;
+      request[intake_run] <= intake_request;
+      skip[intake_run] <= intake_skip;
+      momentum[intake_run] <= intake_momentum;
     end
     if (scalar_valid) begin
       momentum[scalar_tag] <= scalar_next;
@@ -397,9 +446,10 @@ module mk_optimizer
   end
 
   assign done_request = request[done_run];
-  assign done_skip = skip[done_run];
+  // a run of a job aborted before its row goes to the writer leaves its row and momentum alone
+  assign done_skip = skip[done_run] || jobs.aborted[request[done_run].slot];
   assign done_momentum = momentum[done_run];
 
-  assign busy = alloc_pointer != done_pointer || shadow_valid != '0 || park_free;
+  assign busy = intake_pointer != done_pointer || shadow_valid != '0 || park_free;
 
 endmodule

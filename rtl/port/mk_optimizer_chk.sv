@@ -20,11 +20,10 @@ module mk_optimizer_chk
     input logic                  done_valid,
     input logic                  done_ready,
     input close_request_t        done_request,
-    input logic                  done_skip,
     input logic           [31:0] done_momentum,
     input logic                  park_free,
 
-    input logic [POINTER_WIDTH-1:0] alloc_pointer,
+    input logic [POINTER_WIDTH-1:0] intake_pointer,
     input logic [POINTER_WIDTH-1:0] fold_pointer,
     input logic [POINTER_WIDTH-1:0] apply_pointer,
     input logic [POINTER_WIDTH-1:0] done_pointer,
@@ -33,12 +32,12 @@ module mk_optimizer_chk
     input logic                     fold_valid,
     input logic                     fold_set,
     input logic [              1:0] set_unwritten,
+    input logic                     apply_load,
     input logic                     apply_scalar_done,
     input logic                     done_written
 );
 
-  // Handshakes. An optimizer step may change while it waits, because an apply step that becomes
-  // ready goes ahead of a square step, and a run's skip flag follows an abort.
+  // Handshakes. A run's skip flag follows an abort while it waits.
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !intake_ready && !step_valid);
 
@@ -51,7 +50,7 @@ module mk_optimizer_chk
   done_stable :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=>
       done_valid && $stable(
-      {done_request, done_skip, done_momentum}
+      {done_request, done_momentum}
   ));
 
   step_lanes :
@@ -62,9 +61,9 @@ module mk_optimizer_chk
   logic [POINTER_WIDTH-1:0] unfolded;
   logic [POINTER_WIDTH-1:0] unapplied;
 
-  assign held = alloc_pointer - done_pointer;
-  assign unfolded = alloc_pointer - fold_pointer;
-  assign unapplied = alloc_pointer - apply_pointer;
+  assign held = intake_pointer - done_pointer;
+  assign unfolded = intake_pointer - fold_pointer;
+  assign unapplied = intake_pointer - apply_pointer;
 
   table_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= RUNS);
@@ -82,8 +81,7 @@ module mk_optimizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) fold_valid |-> !set_unwritten[fold_set]);
 
   apply_after_scalar :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && !step_square |-> apply_scalar_done);
+  assert property (@(posedge clk) disable iff (!rst_n) apply_load |-> apply_scalar_done);
 
   drain_after_apply :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_written);
@@ -124,18 +122,18 @@ bind mk_optimizer mk_optimizer_chk #(
     .done_valid(done_valid),
     .done_ready(done_ready),
     .done_request(done_request),
-    .done_skip(done_skip),
     .done_momentum(done_momentum),
     .park_free(park_free),
-    .alloc_pointer(alloc_pointer),
+    .intake_pointer(intake_pointer),
     .fold_pointer(fold_pointer),
     .apply_pointer(apply_pointer),
     .done_pointer(done_pointer),
     .set_pending(set_pending),
-    .issued_set(issued.set),
+    .issued_set(offer_shadow.set),
     .fold_valid(fold_valid),
     .fold_set(fold_set),
     .set_unwritten(set_unwritten),
+    .apply_load(load && !candidate_square),
     .apply_scalar_done(scalar_done[apply_run]),
     .done_written(written[done_run])
 );
