@@ -865,6 +865,11 @@ const AdagradRow* AdagradPrediction::row_of_momentum(uint64_t address) const {
   return it == by_momentum_.end() ? nullptr : &rows[it->second];
 }
 
+const AdagradRow* AdagradPrediction::row_of_index(uint64_t index) const {
+  auto it = by_index_.find(index);
+  return it == by_index_.end() ? nullptr : &rows[it->second];
+}
+
 std::string JobPrediction::check_adagrad(const MemoryView& memory, uint32_t status,
                                          const std::set<uint64_t>& skip) const {
   const AdagradPrediction& g = adagrad;

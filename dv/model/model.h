@@ -290,6 +290,7 @@ struct AdagradPrediction {
 
   const AdagradRow* row_at(uint64_t address) const;
   const AdagradRow* row_of_momentum(uint64_t address) const;
+  const AdagradRow* row_of_index(uint64_t index) const;
 
  private:
   friend class Model;
