@@ -76,6 +76,8 @@ rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
 rtl/ctrl/mk_index_streamer_adagrad.sv
+rtl/ctrl/mk_index_streamer_read.sv
+rtl/ctrl/mk_index_streamer_paths.sv
 rtl/ctrl/mk_job_engine.sv
 rtl/ctrl/mk_job_engine_check.sv
 rtl/ctrl/mk_job_engine_slot.sv

@@ -111,12 +111,21 @@ module mk_index_streamer
   logic [JOB_SLOTS-1:0][63:0] limit_position;
   logic [JOB_SLOTS-1:0] limit_complete;
 
-  // registered read data
+  // array reads, registered on arrival
   logic array_beat_valid;
-  axi_id_t array_beat_id;
   logic [CTL_DATA_WIDTH-1:0] array_beat_data;
   logic array_beat_error;
   logic array_beat_last;
+  logic beat_known;
+  slot_t arrived_slot;
+  logic [2:0] arrived_first;
+  logic [3:0] arrived_end;
+  address_t arrived_address;
+  logic arrived_stopped;
+  logic array_error;
+  slot_t granted_slot;
+  logic burst_end;
+  logic [OUTSTANDING_WIDTH-1:0] in_flight[JOB_SLOTS];
 
   // fetch streams
   logic [STREAMS-1:0] request_valid;
@@ -206,116 +215,45 @@ module mk_index_streamer
     );
   end
 
-  // read address channel, round robin over the streams
-  logic ar_valid;
-  axi_id_t ar_id;
-  address_t ar_address;
-  logic [7:0] ar_length;
-  logic ar_free;
-  logic [1:0] ar_priority;
-  logic [1:0] chosen;
-  logic chosen_valid;
-
-  assign ar_free = !ar_valid || array_read.arready;
-
-  always_comb begin
-    chosen = ar_priority;
-    chosen_valid = 1'b0;
-    for (int step = STREAMS - 1; step >= 0; step--) begin
-      logic [2:0] candidate;
-      candidate = 3'(ar_priority) + 3'(step);
-      if (candidate >= 3'(STREAMS)) candidate -= 3'(STREAMS);
-      if (request_valid[candidate[1:0]]) begin
-        chosen = candidate[1:0];
-        chosen_valid = 1'b1;
-      end
-    end
-  end
-
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_grant
-    assign request_ready[stream] = ar_free && chosen_valid && chosen == 2'(stream);
-    assign reserve[stream] = request_ready[stream] && request_valid[stream];
-  end
-
-  assign reserve_beats = 5'(request_length[chosen]) + 5'd1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid <= 1'b0;
-      ar_priority <= '0;
-    end else if (ar_free) begin
-      ar_valid <= chosen_valid;
-      if (chosen_valid) ar_priority <= chosen == 2'(STREAMS - 1) ? 2'd0 : chosen + 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_free && chosen_valid) begin
-      ar_id <= STREAM_ID[chosen];
-      ar_address <= request_address[chosen];
-      ar_length <= request_length[chosen];
-    end
-  end
-
-  assign array_read.arvalid = ar_valid;
-  assign array_read.arid = ar_id;
-  assign array_read.araddr = ar_address;
-  assign array_read.arlen = ar_length;
-  assign array_read.arsize = 3'($clog2(CTL_BEAT_BYTES));
-  assign array_read.arburst = AXI_BURST_INCR;
-
-  // read data, registered on arrival
-  assign array_read.rready = enabled;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) array_beat_valid <= 1'b0;
-    else array_beat_valid <= array_read.rvalid && array_read.rready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (array_read.rvalid) begin
-      array_beat_id <= array_read.rid;
-      array_beat_data <= array_read.rdata;
-      array_beat_error <= array_read.rresp[1];
-      array_beat_last <= array_read.rlast;
-    end
-  end
-
-  logic [STREAMS-1:0] beat_stream;
-  logic beat_known;
-  slot_t arrived_slot;
-  logic [2:0] arrived_first;
-  logic [3:0] arrived_end;
-  address_t arrived_address;
-  logic arrived_stopped;
-  logic array_error;
-
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      beat_stream[stream] = array_beat_id == STREAM_ID[stream];
-    end
-  end
-
-  assign beat_known = |beat_stream;
-  assign beat_valid = array_beat_valid ? beat_stream : '0;
-
-  always_comb begin
-    arrived_slot = beat_slot[STREAM_OFFSET];
-    arrived_first = beat_first[STREAM_OFFSET];
-    arrived_end = beat_end[STREAM_OFFSET];
-    arrived_address = beat_address[STREAM_OFFSET];
-    for (int stream = 1; stream < STREAMS; stream++) begin
-      if (beat_stream[stream]) begin
-        arrived_slot = beat_slot[stream];
-        arrived_first = beat_first[stream];
-        arrived_end = beat_end[stream];
-        arrived_address = beat_address[stream];
-      end
-    end
-  end
-
-  assign arrived_stopped = stop[arrived_slot];
-  assign array_error = array_beat_valid && beat_known && array_beat_error && !arrived_stopped;
+  // array reads
+  mk_index_streamer_read #(
+      .STREAMS(STREAMS),
+      .STREAM_ID(STREAM_ID),
+      .OUTSTANDING_WIDTH(OUTSTANDING_WIDTH)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enabled(enabled),
+      .array_read(array_read),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request_address(request_address),
+      .request_length(request_length),
+      .request_slot(request_slot),
+      .reserve(reserve),
+      .reserve_beats(reserve_beats),
+      .granted_slot(granted_slot),
+      .beat_address(beat_address),
+      .beat_slot(beat_slot),
+      .beat_first(beat_first),
+      .beat_end(beat_end),
+      .stop(stop),
+      .array_beat_valid(array_beat_valid),
+      .array_beat_data(array_beat_data),
+      .array_beat_error(array_beat_error),
+      .array_beat_last(array_beat_last),
+      .beat_known(beat_known),
+      .beat_valid(beat_valid),
+      .arrived_slot(arrived_slot),
+      .arrived_first(arrived_first),
+      .arrived_end(arrived_end),
+      .arrived_address(arrived_address),
+      .arrived_stopped(arrived_stopped),
+      .array_error(array_error),
+      .burst_end(burst_end),
+      .in_flight(in_flight),
+      .outstanding(outstanding)
+  );
 
   // index, bag-number and weight beats go straight to their queues
   logic keep_index;
@@ -489,143 +427,39 @@ module mk_index_streamer
   slot_t range_slot;
   logic [63:0] range_index;
   log_code_e range_code;
-  logic [JOB_SLOTS-1:0] former_holds;
-  logic [JOB_SLOTS-1:0] scatter_holds;
-  logic [JOB_SLOTS-1:0] adagrad_holds;
+  logic [JOB_SLOTS-1:0] holds;
 
   assign sequence_valid = sequence_pointer != tail;
   assign sequence_slot  = order[sequence_pointer[SLOT_WIDTH-1:0]];
 
-  // each path starts a job only once the other has sent everything, so that at most one of them
-  // drives a port or pops a queue
-  logic gather_valid;
-  logic gather_done;
-  logic gather_count_pop;
-  logic [1:0] gather_index_pop;
-  logic [1:0] gather_weight_pop;
-  logic [JOB_SLOTS-1:0][1:0] gather_flagged;
-  logic gather_range_valid;
-  logic gather_range_stop;
-  slot_t gather_range_slot;
-  logic [63:0] gather_range_index;
-  logic scatter_valid;
-  logic scatter_done;
-  logic scatter_count_pop;
-  logic [1:0] scatter_index_pop;
-  logic [1:0] scatter_weight_pop;
-  logic [JOB_SLOTS-1:0][1:0] scatter_flagged;
-  logic scatter_range_valid;
-  logic scatter_range_stop;
-  slot_t scatter_range_slot;
-  logic [63:0] scatter_range_index;
-  logic adagrad_valid;
-  logic adagrad_done;
-  logic [1:0] adagrad_index_pop;
-  logic [1:0] adagrad_weight_pop;
-  logic [JOB_SLOTS-1:0][1:0] adagrad_flagged;
-  logic adagrad_range_valid;
-  logic adagrad_range_stop;
-  slot_t adagrad_range_slot;
-  logic [63:0] adagrad_range_index;
-  log_code_e adagrad_range_code;
-
-  assign gather_valid = sequence_valid && !scatter[sequence_slot] && !adagrad[sequence_slot] &&
-      scatter_holds == '0 && adagrad_holds == '0;
-  assign scatter_valid = sequence_valid && scatter[sequence_slot] && former_holds == '0 &&
-      adagrad_holds == '0;
-  assign adagrad_valid = sequence_valid && adagrad[sequence_slot] && former_holds == '0 &&
-      scatter_holds == '0;
-
-  mk_bag_if gather_port0 ();
-  mk_bag_if gather_port1 ();
-  mk_bag_if scatter_port0 ();
-  mk_bag_if scatter_port1 ();
-  mk_bag_if adagrad_port0 ();
-  mk_bag_if adagrad_port1 ();
-
-  mk_index_streamer_former u_former (
+  mk_index_streamer_paths #(
+      .BAG_DEPTH(INDEX_DEPTH)
+  ) u_paths (
       .clk(clk),
       .rst_n(rst_n),
-      .job_valid(gather_valid),
-      .job_slot(sequence_slot),
+      .sequence_valid(sequence_valid),
+      .sequence_slot(sequence_slot),
       .job_bags(jobs.job[sequence_slot].bags),
       .job_output_base(jobs.job[sequence_slot].output_base),
       .job_output_stride(jobs.job[sequence_slot].output_stride),
-      .job_done(gather_done),
+      .job_positions(jobs.job[sequence_slot].positions),
+      .sequence_done(sequence_done),
       .weighted(weighted),
+      .mean(mean),
+      .scatter(scatter),
+      .adagrad(adagrad),
       .range_abort(range_abort),
       .stop(stop),
       .count_valid(count_head != '0),
       .count_value(count_value),
-      .count_pop(gather_count_pop),
+      .count_pop(count_pop),
       .index_count(index_head),
       .index_entry(index_entry),
       .index_flag(index_flag),
-      .index_pop(gather_index_pop),
+      .index_pop(index_pop),
       .weight_count(weight_head),
       .weight_entry(weight_entry),
-      .weight_pop(gather_weight_pop),
-      .port0(gather_port0),
-      .port1(gather_port1),
-      .empty_bags(empty_bags),
-      .bags_sent(bags_sent),
-      .rows_flagged(gather_flagged),
-      .log_free(log_free),
-      .range_valid(gather_range_valid),
-      .range_stop(gather_range_stop),
-      .range_slot(gather_range_slot),
-      .range_index(gather_range_index),
-      .holds(former_holds)
-  );
-
-  mk_index_streamer_scatter u_scatter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_valid(scatter_valid),
-      .job_slot(sequence_slot),
-      .job_bags(jobs.job[sequence_slot].bags),
-      .job_output_base(jobs.job[sequence_slot].output_base),
-      .job_output_stride(jobs.job[sequence_slot].output_stride),
-      .job_weighted(weighted[sequence_slot]),
-      .job_mean(mean[sequence_slot]),
-      .job_range_abort(range_abort[sequence_slot]),
-      .job_done(scatter_done),
-      .stop(stop),
-      .count_valid(count_head != '0),
-      .count_value(count_value),
-      .count_pop(scatter_count_pop),
-      .index_count(index_head),
-      .index_entry(index_entry),
-      .index_flag(index_flag),
-      .index_pop(scatter_index_pop),
-      .weight_count(weight_head),
-      .weight_entry(weight_entry),
-      .weight_pop(scatter_weight_pop),
-      .port0(scatter_port0),
-      .port1(scatter_port1),
-      .rows_flagged(scatter_flagged),
-      .log_free(log_free),
-      .range_valid(scatter_range_valid),
-      .range_stop(scatter_range_stop),
-      .range_slot(scatter_range_slot),
-      .range_index(scatter_range_index),
-      .holds(scatter_holds)
-  );
-
-  mk_index_streamer_adagrad #(
-      .BAG_DEPTH(INDEX_DEPTH)
-  ) u_adagrad (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_valid(adagrad_valid),
-      .job_slot(sequence_slot),
-      .job_gradient_base(jobs.job[sequence_slot].output_base),
-      .job_gradient_stride(jobs.job[sequence_slot].output_stride),
-      .job_positions(jobs.job[sequence_slot].positions),
-      .job_weighted(weighted[sequence_slot]),
-      .job_range_abort(range_abort[sequence_slot]),
-      .job_done(adagrad_done),
-      .stop(stop),
+      .weight_pop(weight_pop),
       .bag_credits(bag_credits),
       .bag_reserve_valid(reserve[STREAM_OFFSET] && adagrad[request_slot[STREAM_OFFSET]]),
       .bag_reserve_beats(reserve_beats),
@@ -638,111 +472,19 @@ module mk_index_streamer
       .bag_write_slot(arrived_slot),
       .bag_bound(bag_bound),
       .bag_drained(bag_drained),
-      .index_count(index_head),
-      .index_entry(index_entry),
-      .index_flag(index_flag),
-      .index_pop(adagrad_index_pop),
-      .weight_count(weight_head),
-      .weight_entry(weight_entry),
-      .weight_pop(adagrad_weight_pop),
-      .port0(adagrad_port0),
-      .port1(adagrad_port1),
-      .rows_flagged(adagrad_flagged),
+      .port0(port0),
+      .port1(port1),
+      .empty_bags(empty_bags),
+      .bags_sent(bags_sent),
+      .rows_flagged(rows_flagged),
       .log_free(log_free),
-      .range_valid(adagrad_range_valid),
-      .range_stop(adagrad_range_stop),
-      .range_slot(adagrad_range_slot),
-      .range_index(adagrad_range_index),
-      .range_code(adagrad_range_code),
-      .holds(adagrad_holds)
+      .range_valid(range_valid),
+      .range_stop(range_stop),
+      .range_slot(range_slot),
+      .range_index(range_index),
+      .range_code(range_code),
+      .holds(holds)
   );
-
-  assign sequence_done = gather_done || scatter_done || adagrad_done;
-  assign count_pop = gather_count_pop || scatter_count_pop;
-  assign index_pop = gather_index_pop | scatter_index_pop | adagrad_index_pop;
-  assign weight_pop = gather_weight_pop | scatter_weight_pop | adagrad_weight_pop;
-  assign rows_flagged = gather_flagged | scatter_flagged | adagrad_flagged;
-  assign range_valid = gather_range_valid || scatter_range_valid || adagrad_range_valid;
-  assign range_stop = gather_range_stop || scatter_range_stop || adagrad_range_stop;
-
-  always_comb begin
-    range_slot  = gather_range_slot;
-    range_index = gather_range_index;
-    range_code  = LOG_INDEX_RANGE;
-    if (scatter_range_valid) begin
-      range_slot  = scatter_range_slot;
-      range_index = scatter_range_index;
-    end
-    if (adagrad_range_valid) begin
-      range_slot  = adagrad_range_slot;
-      range_index = adagrad_range_index;
-      range_code  = adagrad_range_code;
-    end
-  end
-
-  // port outputs of the path that holds them
-  always_comb begin
-    port0.header = gather_port0.header;
-    port0.record = gather_port0.record;
-    port1.header = gather_port1.header;
-    port1.record = gather_port1.record;
-    if (scatter_port0.header_valid) port0.header = scatter_port0.header;
-    if (scatter_port0.record_valid != '0) port0.record = scatter_port0.record;
-    if (scatter_port1.header_valid) port1.header = scatter_port1.header;
-    if (scatter_port1.record_valid != '0) port1.record = scatter_port1.record;
-    if (adagrad_port0.header_valid) port0.header = adagrad_port0.header;
-    if (adagrad_port0.record_valid != '0) port0.record = adagrad_port0.record;
-    if (adagrad_port1.header_valid) port1.header = adagrad_port1.header;
-    if (adagrad_port1.record_valid != '0) port1.record = adagrad_port1.record;
-  end
-
-  assign port0.header_valid = gather_port0.header_valid || scatter_port0.header_valid ||
-      adagrad_port0.header_valid;
-  assign port0.record_valid = gather_port0.record_valid | scatter_port0.record_valid |
-      adagrad_port0.record_valid;
-  assign port1.header_valid = gather_port1.header_valid || scatter_port1.header_valid ||
-      adagrad_port1.header_valid;
-  assign port1.record_valid = gather_port1.record_valid | scatter_port1.record_valid |
-      adagrad_port1.record_valid;
-
-  assign gather_port0.header_ready = port0.header_ready;
-  assign gather_port0.record_ready = port0.record_ready;
-  assign gather_port0.queued_rows = port0.queued_rows;
-  assign gather_port1.header_ready = port1.header_ready;
-  assign gather_port1.record_ready = port1.record_ready;
-  assign gather_port1.queued_rows = port1.queued_rows;
-  assign scatter_port0.header_ready = port0.header_ready;
-  assign scatter_port0.record_ready = port0.record_ready;
-  assign scatter_port0.queued_rows = port0.queued_rows;
-  assign scatter_port1.header_ready = port1.header_ready;
-  assign scatter_port1.record_ready = port1.record_ready;
-  assign scatter_port1.queued_rows = port1.queued_rows;
-  assign adagrad_port0.header_ready = port0.header_ready;
-  assign adagrad_port0.record_ready = port0.record_ready;
-  assign adagrad_port0.queued_rows = port0.queued_rows;
-  assign adagrad_port1.header_ready = port1.header_ready;
-  assign adagrad_port1.record_ready = port1.record_ready;
-  assign adagrad_port1.queued_rows = port1.queued_rows;
-
-  // reads in flight per slot
-  logic [OUTSTANDING_WIDTH-1:0] in_flight[JOB_SLOTS];
-  slot_t granted_slot;
-  logic burst_end;
-
-  assign granted_slot = request_slot[chosen];
-  assign burst_end = array_beat_valid && beat_known && array_beat_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < JOB_SLOTS; slot++) in_flight[slot] <= '0;
-    end else begin
-      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-        in_flight[slot] <= in_flight[slot] +
-            OUTSTANDING_WIDTH'(|reserve && granted_slot == slot_t'(slot)) -
-            OUTSTANDING_WIDTH'(burst_end && arrived_slot == slot_t'(slot));
-      end
-    end
-  end
 
   // a job is retired once every stage has passed it and nothing of it is left
   slot_t retire_slot;
@@ -752,9 +494,8 @@ module mk_index_streamer
   assign retire = retire_pointer != tail && sequence_pointer != retire_pointer &&
       fetch_pointer[STREAM_OFFSET] != retire_pointer &&
       fetch_pointer[STREAM_INDEX] != retire_pointer &&
-      fetch_pointer[STREAM_WEIGHT] != retire_pointer && !former_holds[retire_slot] &&
-      !scatter_holds[retire_slot] && !adagrad_holds[retire_slot] && bag_drained[retire_slot] &&
-      in_flight[retire_slot] == '0 && count_drained[retire_slot] &&
+      fetch_pointer[STREAM_WEIGHT] != retire_pointer && !holds[retire_slot] &&
+      bag_drained[retire_slot] && in_flight[retire_slot] == '0 && count_drained[retire_slot] &&
       index_drained[retire_slot] && weight_drained[retire_slot] &&
       !(array_beat_valid && beat_known && arrived_slot == retire_slot) &&
       !(scan_stage_valid && scan_stage_slot == retire_slot);
@@ -876,14 +617,6 @@ module mk_index_streamer
   assign events.read_error = '0;
   assign events.write_error = '0;
   assign events.port_done = '0;
-
-  // activity
-  always_comb begin
-    outstanding = 1'b0;
-    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-      if (in_flight[slot] != '0) outstanding = 1'b1;
-    end
-  end
 
   assign busy = tail != retire_pointer || log_valid || array_log_pending || offset_log_pending;
 

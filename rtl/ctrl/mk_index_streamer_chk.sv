@@ -387,27 +387,28 @@ bind mk_index_streamer mk_index_streamer_chk #(
     .index_head_slot(u_index_queue.head0.slot),
     .weight_pop(weight_pop),
     .weight_head_slot(u_weight_queue.head0.slot),
-    .current_slot(adagrad_index_pop != '0 ? u_adagrad.active_slot :
-                  scatter_index_pop != '0 ? sequence_slot : u_former.current.slot),
+    .current_slot(u_paths.adagrad_index_pop != '0 ? u_paths.u_adagrad.active_slot :
+                  u_paths.scatter_index_pop != '0 ? sequence_slot :
+                  u_paths.u_former.current.slot),
     .count_pop(count_pop),
     .count_head_slot(u_count_queue.head0.slot),
     .sequence_slot(sequence_slot),
     .scatter(scatter),
     .gather_active({
-      gather_port1.header_valid || gather_port1.record_valid != 2'b00,
-      gather_port0.header_valid || gather_port0.record_valid != 2'b00
+      u_paths.gather_port1.header_valid || u_paths.gather_port1.record_valid != 2'b00,
+      u_paths.gather_port0.header_valid || u_paths.gather_port0.record_valid != 2'b00
     }),
-    .scatter_header_valid({scatter_port1.header_valid, scatter_port0.header_valid}),
-    .scatter_record_valid({scatter_port1.record_valid, scatter_port0.record_valid}),
-    .scatter_idle(scatter_holds == '0),
+    .scatter_header_valid({u_paths.scatter_port1.header_valid, u_paths.scatter_port0.header_valid}),
+    .scatter_record_valid({u_paths.scatter_port1.record_valid, u_paths.scatter_port0.record_valid}),
+    .scatter_idle(u_paths.scatter_holds == '0),
     .adagrad_active({
-      adagrad_port1.header_valid || adagrad_port1.record_valid != 2'b00,
-      adagrad_port0.header_valid || adagrad_port0.record_valid != 2'b00
+      u_paths.adagrad_port1.header_valid || u_paths.adagrad_port1.record_valid != 2'b00,
+      u_paths.adagrad_port0.header_valid || u_paths.adagrad_port0.record_valid != 2'b00
     }),
-    .group_load(u_scatter.stage_load),
-    .group_valid(u_scatter.group.valid),
-    .group_port(u_scatter.group.port),
-    .group_row(u_scatter.group.row),
+    .group_load(u_paths.u_scatter.stage_load),
+    .group_valid(u_paths.u_scatter.group.valid),
+    .group_port(u_paths.u_scatter.group.port),
+    .group_row(u_paths.u_scatter.group.row),
     .outstanding(outstanding),
     .busy(busy)
 );

@@ -20,6 +20,8 @@ rtl/ctrl/mk_index_streamer_range.sv
 rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
 rtl/ctrl/mk_index_streamer_adagrad.sv
+rtl/ctrl/mk_index_streamer_read.sv
+rtl/ctrl/mk_index_streamer_paths.sv
 rtl/ctrl/mk_index_streamer.sv
 rtl/ctrl/mk_index_streamer_fetch_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
