@@ -123,8 +123,6 @@ module mk_index_streamer
   address_t arrived_address;
   logic arrived_stopped;
   logic array_error;
-  slot_t granted_slot;
-  logic burst_end;
   logic [OUTSTANDING_WIDTH-1:0] in_flight[JOB_SLOTS];
 
   // fetch streams
@@ -232,7 +230,6 @@ module mk_index_streamer
       .request_slot(request_slot),
       .reserve(reserve),
       .reserve_beats(reserve_beats),
-      .granted_slot(granted_slot),
       .beat_address(beat_address),
       .beat_slot(beat_slot),
       .beat_first(beat_first),
@@ -250,7 +247,6 @@ module mk_index_streamer
       .arrived_address(arrived_address),
       .arrived_stopped(arrived_stopped),
       .array_error(array_error),
-      .burst_end(burst_end),
       .in_flight(in_flight),
       .outstanding(outstanding)
   );

@@ -19,7 +19,6 @@ module mk_index_streamer_read
     input  slot_t                  request_slot   [STREAMS],
     output logic     [STREAMS-1:0] reserve,
     output logic     [        4:0] reserve_beats,
-    output slot_t                  granted_slot,
 
     // beat positions from the fetch streams
     input address_t       beat_address[STREAMS],
@@ -44,7 +43,6 @@ module mk_index_streamer_read
     output logic                          array_error,
 
     // reads in flight
-    output logic                         burst_end,
     output logic [OUTSTANDING_WIDTH-1:0] in_flight  [JOB_SLOTS],
     output logic                         outstanding
 );
@@ -157,6 +155,9 @@ module mk_index_streamer_read
   assign array_error = array_beat_valid && beat_known && array_beat_error && !arrived_stopped;
 
   // reads in flight per slot
+  slot_t granted_slot;
+  logic  burst_end;
+
   assign granted_slot = request_slot[chosen];
   assign burst_end = array_beat_valid && beat_known && array_beat_last;
 
