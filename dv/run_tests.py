@@ -512,6 +512,7 @@ def harness_tests(build_dir, coverage=False):
 PROOFS = (
     ("formal/rob/rob_tags.sby", "formal_"),
     ("formal/update_table/update_table.sby", "formal_update_"),
+    ("formal/update_table/update_run.sby", "formal_update_run_"),
 )
 
 

@@ -1,4 +1,6 @@
-module formal_update_table (
+module formal_update_table #(
+    parameter bit RUN_JOBS = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic offer,
@@ -13,6 +15,8 @@ module formal_update_table (
     input logic written_pick,
     input logic port_idle,
     input logic abort,
+    input logic park_free,
+    input logic next_adagrad,
     input mk_pkg::dim_t next_dim,
     input mk_pkg::slot_t next_slot
 );
@@ -43,9 +47,12 @@ module formal_update_table (
   logic job_aborted;
   slot_t job_slot;
   dim_t job_dim;
+  logic job_adagrad;
+  logic job_adagrad_chosen;
   logic [4:0] words;
 
   assign words = bag_words(job_dim);
+  assign job_adagrad = RUN_JOBS && job_adagrad_chosen;
 
   assign jobs.active = '1;
   assign jobs.start_valid = 1'b0;
@@ -58,12 +65,18 @@ module formal_update_table (
       jobs.job[slot] = '0;
       jobs.job[slot].scatter = 1'b1;
       jobs.job[slot].table_desc.dim = job_dim;
+      jobs.job[slot].adagrad = job_adagrad;
     end
   end
 
   // Row addresses above bit 2, the gradient address, the weight, bytes and format are tied off,
   // because no property reads them. Eight rows are enough to fill the four destinations and both
-  // closing entries and still offer a new one.
+  // closing entries and still offer a new one. The momentum of row r is word 8 + r, apart from
+  // every row.
+  address_t occurrence_momentum;
+
+  assign occurrence_momentum = address_t'({1'b1, offer_row});
+
   always_comb begin
     occurrence = '0;
     occurrence.slot = job_slot;
@@ -84,7 +97,7 @@ module formal_update_table (
       .occurrence_ready(occurrence_ready),
       .occurrence(occurrence),
       .occurrence_gradient('0),
-      .occurrence_momentum('0),
+      .occurrence_momentum(occurrence_momentum),
       .row(row),
       .close(close),
       .status(status),
@@ -132,7 +145,8 @@ module formal_update_table (
   always_ff @(posedge clk) begin
     if (!rst_n || (!job_started && !offer)) begin
       job_slot <= next_slot;
-      job_dim  <= next_dim;
+      job_dim <= next_dim;
+      job_adagrad_chosen <= next_adagrad;
     end
   end
 
@@ -144,6 +158,11 @@ module formal_update_table (
   // one, and after an abort any subset of the stream
   logic offer_waiting;
   logic [5:0] offer_held;
+  logic [2:0] run_row;
+
+  always_ff @(posedge clk) begin
+    if (accepted && !offer_marker && offer_first) run_row <= offer_row;
+  end
 
   always_ff @(posedge clk) begin
     offer_waiting <= rst_n && offer && !occurrence_ready;
@@ -158,6 +177,7 @@ module formal_update_table (
       assume (!job_ending);
       if (!job_aborted && !offer_marker) assume (offer_first == !in_bag);
       if (!job_aborted && offer_marker) assume (!in_bag);
+      if (!job_aborted && !offer_marker && job_adagrad && in_bag) assume (offer_row == run_row);
     end
   end
 
@@ -175,10 +195,12 @@ module formal_update_table (
   assign row.release_valid = 1'b0;
   assign row.release_entry = '0;
   assign step_issued = row.valid && row.ready &&
-      (row.request.scatter.kind == ENTRY_OPEN || row.request.scatter.kind == ENTRY_JOIN);
+      (row.request.scatter.kind == ENTRY_OPEN || row.request.scatter.kind == ENTRY_JOIN ||
+       row.request.scatter.kind == ENTRY_RUN_GRADIENT);
   assign step_write = step_read + step_index_t'(step_count);
 
-  assign status.park_free = 1'b0;
+  // a parking slot is freed at will in a run job while the ring holds one
+  assign status.park_free = rst_n && park_free && job_adagrad && u_table.gradient_bags != '0;
   assign status.occurrence_valid = rst_n && step_done && step_count != '0;
   assign status.occurrence_destination = destination_t'(step_destination[step_read]);
   assign status.occurrence_bag_end = step_bag_end[step_read];
@@ -490,6 +512,33 @@ module formal_update_table (
       freed_words_claimed_again :
       cover (row.valid && row.ready && row.request.scatter.kind == ENTRY_OPEN &&
           freed[destination_index_t'(row.request.scatter.destination)]);
+    end
+  end
+
+  // a row in two runs, the second opening after the first's closing entry is written
+  logic [2:0] run_written_row;
+  logic run_written_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_written_seen <= 1'b0;
+    end else if (status.written_valid && u_table.closing_run[written_pick]) begin
+      run_written_seen <= 1'b1;
+      run_written_row  <= closing_address[written_pick][2:0];
+    end
+  end
+
+  if (RUN_JOBS) begin : g_run_cover
+    always_comb begin
+      if (rst_n) begin
+        row_in_two_runs :
+        cover (u_table.run_claim && run_written_seen &&
+            u_table.action_row.address == 48'(run_written_row));
+        run_closed_behind_same_row : cover (u_table.close_forward);
+        run_waits_on_closing_row :
+        cover (u_table.live && u_table.run_mode && 2'(u_table.run_step) == 2'd0 &&
+            u_table.closing_wait);
+      end
     end
   end
 

@@ -47,6 +47,7 @@ module mk_update_table_chk
     input entry_kind_e queue_push_kind,
     input destination_t queue_push_destination,
     input logic queue_push_last,
+    input address_t queue_push_address,
     input logic [DESTINATION_COUNT-1:0] destination_held
 );
 
@@ -264,6 +265,161 @@ module mk_update_table_chk
     end
   end
 
+  // run mode
+  logic run_open;
+  logic expect_park;
+  destination_t run_destination;
+  logic [DESTINATION_COUNT-1:0] run_ended;
+  logic [DESTINATION_COUNT-1:0] held;
+  logic [CLOSING_COUNT-1:0] run_writing;
+  address_t write_momentum[CLOSING_COUNT];
+  logic [CLOSING_COUNT-1:0] closing_before;
+  logic [CLOSING_COUNT-1:0] written_before;
+  address_t run_row[DESTINATION_COUNT];
+  address_t run_momentum[DESTINATION_COUNT];
+  destination_t push_destination;
+  entry_kind_e push_kind;
+
+  destination_t closing_destination[CLOSING_COUNT];
+
+  function automatic destination_t held_destination(closing_t closing);
+    return closing_destination[closing];
+  endfunction
+
+  assign push_destination = queue_push_destination;
+  assign push_kind = queue_push_kind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_done) begin
+      run_open <= 1'b0;
+      expect_park <= 1'b0;
+    end else if (queue_push && push_kind == ENTRY_MOMENTUM) begin
+      run_open <= 1'b1;
+      expect_park <= 1'b1;
+      run_destination <= push_destination;
+    end else if (queue_push && push_kind == ENTRY_PARK) begin
+      expect_park <= 1'b0;
+    end else if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last) begin
+      run_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (!rst_n) begin
+        run_ended[d] <= 1'b0;
+        held[d] <= 1'b0;
+      end else begin
+        if (queue_push && push_destination == destination_t'(d)) begin
+          if (push_kind == ENTRY_MOMENTUM) run_ended[d] <= 1'b0;
+          if (push_kind == ENTRY_RUN_GRADIENT && queue_push_last) run_ended[d] <= 1'b1;
+        end
+        if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last &&
+            push_destination == destination_t'(d)) begin
+          held[d] <= 1'b1;
+        end else if (written_valid && run_writing[written_closing] &&
+                     destination_t'(d) == held_destination(
+                written_closing
+            )) begin
+          held[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the row and momentum of each run, as its momentum and row reads are queued
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (queue_push && push_destination == destination_t'(d)) begin
+        if (push_kind == ENTRY_MOMENTUM) run_momentum[d] <= queue_push_address;
+        if (push_kind == ENTRY_PARK) run_row[d] <= queue_push_address;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (!rst_n) begin
+        run_writing[c] <= 1'b0;
+      end else if (close_taken && close_request.closing == closing_t'(c)) begin
+        run_writing[c] <= close_request.adagrad;
+      end else if (written_valid && written_closing == closing_t'(c)) begin
+        run_writing[c] <= 1'b0;
+      end
+      if (close_taken && close_request.closing == closing_t'(c)) begin
+        write_momentum[c] <= close_request.momentum_address;
+        closing_destination[c] <= close_request.destination;
+      end
+    end
+    closing_before <= rst_n ? closing_valid : '0;
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      written_before[c] <= rst_n && written_valid && written_closing == closing_t'(c);
+    end
+  end
+
+  function automatic logic momentum_under_write(address_t address);
+    logic found;
+    found = close_valid && close_request.adagrad && close_request.momentum_address == address;
+    for (int c = 0; c < CLOSING_COUNT; c++) begin
+      if (run_writing[c] && write_momentum[c] == address) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Rows and momenta of ended runs count as closing from the last position on, before the close
+  // request. The read of a run's own row or momentum may still wait in the queue then, so a
+  // read is matched only against the other destinations.
+  function automatic logic run_row_closing(address_t address, destination_t own);
+    logic found;
+    found = under_write(address);
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (held[d] && destination_t'(d) != own && run_row[d] == address) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic run_momentum_closing(address_t address, destination_t own);
+    logic found;
+    found = momentum_under_write(address);
+    for (int d = 0; d < DESTINATION_COUNT; d++) begin
+      if (held[d] && destination_t'(d) != own && run_momentum[d] == address) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic run_joined;
+  logic run_started_open;
+  logic run_out_of_order;
+  logic run_claimed_busy;
+  logic held_mismatch;
+  logic run_closed_early;
+  logic run_row_read;
+  logic run_momentum_read;
+  logic closing_left_early;
+
+  assign run_joined = row_valid && request_adagrad &&
+      !(request.scatter.kind == ENTRY_MOMENTUM || request.scatter.kind == ENTRY_PARK ||
+        request.scatter.kind == ENTRY_RUN_GRADIENT);
+  assign run_started_open = queue_push && push_kind == ENTRY_MOMENTUM && run_open;
+  assign run_out_of_order = queue_push &&
+      (push_kind == ENTRY_PARK || push_kind == ENTRY_RUN_GRADIENT) &&
+      !(run_open && push_destination == run_destination &&
+        (push_kind == ENTRY_PARK) == expect_park);
+  assign run_claimed_busy = queue_push && push_kind == ENTRY_MOMENTUM &&
+      (destination_valid[push_destination] || held[push_destination] ||
+       destination_held[push_destination]);
+  assign held_mismatch = held != destination_held;
+  assign run_closed_early = close_valid && close_request.adagrad &&
+      !run_ended[close_request.destination];
+  assign run_row_read = row_valid && request.scatter.kind == ENTRY_PARK && run_row_closing(
+      request.address, request.scatter.destination
+  );
+  assign run_momentum_read = row_valid && request.scatter.kind == ENTRY_MOMENTUM &&
+      run_momentum_closing(
+      request.address, request.scatter.destination
+  );
+  assign closing_left_early = |(closing_before & ~closing_valid & ~written_before);
+
 `ifdef FORMAL
 
   always_comb begin
@@ -278,6 +434,15 @@ module mk_update_table_chk
       words_claimed_once : assert (!words_claimed_twice);
       join_uses_owned_words : assert (!words_used_unowned);
       words_freed_once : assert (!words_freed_unowned);
+      runs_never_join : assert (!run_joined);
+      run_starts_after_last : assert (!run_started_open);
+      run_row_after_momentum : assert (!run_out_of_order);
+      run_claims_free_destination : assert (!run_claimed_busy);
+      held_matches : assert (!held_mismatch);
+      run_closes_at_last : assert (!run_closed_early);
+      closing_run_not_read : assert (!run_row_read);
+      closing_momentum_not_read : assert (!run_momentum_read);
+      closing_left_by_written : assert (!closing_left_early);
     end
   end
 
@@ -387,144 +552,39 @@ module mk_update_table_chk
       row_valid |-> !request.cacheable && !request.leader_valid && !request.marker &&
       request.scatter.kind != ENTRY_GATHER);
 
-  // run mode
-  logic run_open;
-  logic expect_park;
-  destination_t run_destination;
-  logic [DESTINATION_COUNT-1:0] run_ended;
-  logic [DESTINATION_COUNT-1:0] held;
-  logic [CLOSING_COUNT-1:0] run_writing;
-  address_t write_momentum[CLOSING_COUNT];
-  logic [CLOSING_COUNT-1:0] closing_before;
-  destination_t push_destination;
-  entry_kind_e push_kind;
-
-  assign push_destination = queue_push_destination;
-  assign push_kind = queue_push_kind;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job_done) begin
-      run_open <= 1'b0;
-      expect_park <= 1'b0;
-    end else if (queue_push && push_kind == ENTRY_MOMENTUM) begin
-      run_open <= 1'b1;
-      expect_park <= 1'b1;
-      run_destination <= push_destination;
-    end else if (queue_push && push_kind == ENTRY_PARK) begin
-      expect_park <= 1'b0;
-    end else if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last) begin
-      run_open <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int d = 0; d < DESTINATION_COUNT; d++) begin
-      if (!rst_n) begin
-        run_ended[d] <= 1'b0;
-        held[d] <= 1'b0;
-      end else begin
-        if (queue_push && push_destination == destination_t'(d)) begin
-          if (push_kind == ENTRY_MOMENTUM) run_ended[d] <= 1'b0;
-          if (push_kind == ENTRY_RUN_GRADIENT && queue_push_last) run_ended[d] <= 1'b1;
-        end
-        if (queue_push && push_kind == ENTRY_RUN_GRADIENT && queue_push_last &&
-            push_destination == destination_t'(d)) begin
-          held[d] <= 1'b1;
-        end else if (written_valid && run_writing[written_closing] &&
-                     destination_t'(d) == held_destination(
-                written_closing
-            )) begin
-          held[d] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  destination_t closing_destination[CLOSING_COUNT];
-
-  function automatic destination_t held_destination(closing_t closing);
-    return closing_destination[closing];
-  endfunction
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CLOSING_COUNT; c++) begin
-      if (!rst_n) begin
-        run_writing[c] <= 1'b0;
-      end else if (close_taken && close_request.closing == closing_t'(c)) begin
-        run_writing[c] <= close_request.adagrad;
-      end else if (written_valid && written_closing == closing_t'(c)) begin
-        run_writing[c] <= 1'b0;
-      end
-      if (close_taken && close_request.closing == closing_t'(c)) begin
-        write_momentum[c] <= close_request.momentum_address;
-        closing_destination[c] <= close_request.destination;
-      end
-    end
-    closing_before <= rst_n ? closing_valid : '0;
-  end
-
-  function automatic logic momentum_under_write(address_t address);
-    logic found;
-    found = close_valid && close_request.adagrad && close_request.momentum_address == address;
-    for (int c = 0; c < CLOSING_COUNT; c++) begin
-      if (run_writing[c] && write_momentum[c] == address) found = 1'b1;
-    end
-    return found;
-  endfunction
-
   // a position that starts a run never joins: an adagrad job issues no join, open or bag
   // gradient, and a run's entries are its momentum, its row and then its positions
   runs_never_join :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && request_adagrad |-> request.scatter.kind == ENTRY_MOMENTUM ||
-      request.scatter.kind == ENTRY_PARK || request.scatter.kind == ENTRY_RUN_GRADIENT);
+  assert property (@(posedge clk) disable iff (!rst_n) !run_joined);
 
   run_starts_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && push_kind == ENTRY_MOMENTUM |-> !run_open);
+  assert property (@(posedge clk) disable iff (!rst_n) !run_started_open);
 
   run_row_after_momentum :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && (push_kind == ENTRY_PARK || push_kind == ENTRY_RUN_GRADIENT) |->
-      run_open && push_destination == run_destination && (push_kind == ENTRY_PARK) == expect_park);
+  assert property (@(posedge clk) disable iff (!rst_n) !run_out_of_order);
 
   // a run claims a destination that no open or closing run holds
   run_claims_free_destination :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push && push_kind == ENTRY_MOMENTUM |->
-      !destination_valid[push_destination] && !held[push_destination] &&
-      !destination_held[push_destination]);
+  assert property (@(posedge clk) disable iff (!rst_n) !run_claimed_busy);
 
   // held from the run's last position until its written pulse
   held_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) held == destination_held);
+  assert property (@(posedge clk) disable iff (!rst_n) !held_mismatch);
 
   // a destination closes only at its run's last position
   run_closes_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      close_valid && close_request.adagrad |-> run_ended[close_request.destination]);
+  assert property (@(posedge clk) disable iff (!rst_n) !run_closed_early);
 
   // a closing row and its momentum are never read
   closing_run_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && request.scatter.kind == ENTRY_PARK |-> !under_write(
-      request.address
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !run_row_read);
 
   closing_momentum_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && request.scatter.kind == ENTRY_MOMENTUM |-> !momentum_under_write(
-      request.address
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !run_momentum_read);
 
   // once a run is closed its entry leaves only with the written pulse, after both of its writes
-  for (genvar c = 0; c < CLOSING_COUNT; c++) begin : g_closing
-    closing_left_by_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        closing_before[c] && !closing_valid[c] |-> $past(
-        written_valid && written_closing == closing_t'(c)
-    ));
-  end
+  closing_left_by_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !closing_left_early);
 
   // the gradient entry of a run's last position may leave the queue after the close
   run_gradient_uses_owned_words :
@@ -585,5 +645,6 @@ bind mk_update_table mk_update_table_chk #(
     .queue_push_kind(push_request.scatter.kind),
     .queue_push_destination(push_request.scatter.destination),
     .queue_push_last(push_request.last_row),
+    .queue_push_address(push_request.address),
     .destination_held(destination_held)
 );
