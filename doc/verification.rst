@@ -2121,6 +2121,105 @@ idle, no join of the row the stage ahead just opened, a step write that lowers
 the wrong count, a close or an open naming words one off, and a write response
 that frees every closing entry.
 
+Run mode
+^^^^^^^^
+
+Run mode is proved by a second script (``formal/update_table/update_run.sby``)
+on the same harness, prepared with the parameter ``RUN_JOBS`` set, so that
+each job is chosen freely to be a scatter-add or an Adagrad job. The size is
+that of the scatter-add proof: four destinations, two closing entries, eight
+rows and at most four steps in flight. In an Adagrad job the positions of one
+run name one row, the momentum of row ``r`` is the word ``8 + r``, and a
+parking slot is freed at will while the ring holds one. A row may appear in
+two runs of one job. The helper invariants of the scatter-add proof describe
+scatter-add jobs only and are not assumed, so every run-mode task starts from
+reset.
+
+The checker keeps the run-mode ghost state at the table's request queue. It
+records whether a run is open and its destination, whether its row read is
+still due, and the row and momentum that each destination's run reads. A
+destination is held from its run's last position until the write response of
+its closing entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Assertions
+     - Result
+   * - ``kinds``
+     - An Adagrad job issues only momentum, row and run-gradient requests, so
+       no position joins or opens a destination.
+     - ``runs_never_join``
+     - proved unbounded
+   * - ``start``
+     - A run's momentum read is queued only after the previous run's last
+       position.
+     - ``run_starts_after_last``
+     - proved unbounded
+   * - ``order``
+     - Every position is queued inside an open run, on that run's
+       destination, after its momentum and row reads.
+     - ``run_row_after_momentum``
+     - proved unbounded
+   * - ``held``
+     - The table's held destinations are those of ended runs whose closing
+       entry has not been answered.
+     - ``held_matches``
+     - proved unbounded
+   * - ``claim``
+     - A run claims a destination that is neither open nor held.
+     - ``run_claims_free_destination``
+     - proved unbounded
+   * - ``writes``
+     - A closing entry leaves only in the cycle after its write response.
+     - ``closing_left_by_written``
+     - proved unbounded
+   * - ``closes``
+     - A run's close request names a destination whose run has queued its last
+       position.
+     - ``run_closes_at_last``
+     - 20 cycles from reset
+   * - ``reads``
+     - The row and the momentum of a closing run, or of a row under write, are
+       never read.
+     - ``closing_run_not_read``, ``closing_momentum_not_read``
+     - 13 cycles from reset
+   * - ``cover``
+     - Reaches a run closed with the next run of its row in the compare stage
+       at step 5, a run waiting on its row's closing entry at step 6, and a row
+       in two runs, the second claiming its destination after the first's write
+       response, at step 11.
+     - ``run_closed_behind_same_row``, ``run_waits_on_closing_row``,
+       ``row_in_two_runs``
+     - reached
+
+The proved tasks use abc pdr, which needs no helper invariants. ``closes``
+and ``reads`` did not finish under pdr within 120 and 300 seconds, so they
+are bounded model checks with smtbmc and yices. Their depths keep each task
+under a minute, and ``reads`` passes step 11, where the cover first reaches a
+row in two runs. The ``claim`` task takes about 90 seconds on the loaded
+machine and has a limit of 600 seconds, the other tasks 180 seconds.
+
+At the table's ports the written pulse is one input, so the proof shows only
+that a run's closing entry, and with it the row and the momentum, stays
+closed until that pulse. That the row writer sends the pulse after the last
+write response of both the row and the momentum is checked in simulation by
+``mk_row_writer_chk``: a row whose first burst is issued gets its momentum
+write (``momentum_after_row``, ``momentum_never_dropped``), and each row gets
+one pulse (``written_once``). The parking ring, the owned words of a run's
+gradient requests (``run_gradient_uses_owned_words``) and the park-slot range
+are checked in simulation only.
+
+Each property fails on a one-line fault planted in a copy of
+``mk_update_table.sv``: a run that starts right behind the last position of
+the same row skips its claim (``order``, step 6), the ended-run queue takes
+every position instead of the last (``closes``, step 7), a closing entry
+freed when its close is taken (``writes``, step 9), and no forwarding of a
+close to the compare stage (``reads``, step 7 on the momentum and step 8 on
+the row with the momentum assertion removed).
+
 Coverage
 --------
 

@@ -1,25 +1,30 @@
 [tasks]
 prepare
-runs bmc
+kinds pdr
+start pdr
+order pdr
+held pdr
+writes pdr
+claim pdr
 closes bmc
 reads bmc
-writes pdr
 cover
 
 [options]
-timeout 300
+~claim: timeout 180
+claim: timeout 600
 prepare: mode prep
 prepare: skip_prep on
+pdr: mode prove
 bmc: mode bmc
 bmc: depth 20
-reads: depth 12
-pdr: mode prove
+reads: depth 13
 cover: mode cover
-cover: depth 20
+cover: depth 14
 
 [engines]
-bmc: smtbmc yices
 pdr: abc pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -36,14 +41,22 @@ prepare: write_rtlil ../formal_update_table.il
 ~prepare: read_rtlil ../../update_run_prepare/formal_update_table.il
 ~prepare: chformal -assume -remove formal_update_table/held_before_assumed
 
-select -set runs formal_update_table/*runs_never_join formal_update_table/*run_starts_after_last formal_update_table/*run_row_after_momentum formal_update_table/*run_claims_free_destination
-select -set closes formal_update_table/*run_closes_at_last formal_update_table/*held_matches
-select -set reads formal_update_table/*closing_run_not_read formal_update_table/*closing_momentum_not_read
+select -set kinds formal_update_table/*runs_never_join
+select -set start formal_update_table/*run_starts_after_last
+select -set order formal_update_table/*run_row_after_momentum
+select -set held formal_update_table/*held_matches
 select -set writes formal_update_table/*closing_left_by_written
-runs: chformal -assert -remove formal_update_table/t:$check @runs %d
+select -set claim formal_update_table/*run_claims_free_destination
+select -set closes formal_update_table/*run_closes_at_last
+select -set reads formal_update_table/*closing_run_not_read formal_update_table/*closing_momentum_not_read
+kinds: chformal -assert -remove formal_update_table/t:$check @kinds %d
+start: chformal -assert -remove formal_update_table/t:$check @start %d
+order: chformal -assert -remove formal_update_table/t:$check @order %d
+held: chformal -assert -remove formal_update_table/t:$check @held %d
+writes: chformal -assert -remove formal_update_table/t:$check @writes %d
+claim: chformal -assert -remove formal_update_table/t:$check @claim %d
 closes: chformal -assert -remove formal_update_table/t:$check @closes %d
 reads: chformal -assert -remove formal_update_table/t:$check @reads %d
-writes: chformal -assert -remove formal_update_table/t:$check @writes %d
 cover: chformal -cover -remove formal_update_table/*all_destinations_open formal_update_table/*close_on_demand formal_update_table/*occurrence_waits_on_closing_row formal_update_table/*reopen_after_write formal_update_table/*freed_words_claimed_again
 opt_clean
 
