@@ -2213,12 +2213,39 @@ gradient requests (``run_gradient_uses_owned_words``) and the park-slot range
 are checked in simulation only.
 
 Each property fails on a one-line fault planted in a copy of
-``mk_update_table.sv``: a run that starts right behind the last position of
-the same row skips its claim (``order``, step 6), the ended-run queue takes
-every position instead of the last (``closes``, step 7), a closing entry
-freed when its close is taken (``writes``, step 9), and no forwarding of a
-close to the compare stage (``reads``, step 7 on the momentum and step 8 on
-the row with the momentum assertion removed).
+``mk_update_table.sv``, found by a bounded check from reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Step
+   * - Every position but a run's last is queued as a join.
+     - ``kinds``
+     - 6
+   * - Every position starts a run.
+     - ``start``
+     - 6
+   * - A run that starts right behind the last position of its row skips its
+       claim.
+     - ``order``
+     - 6
+   * - A run's destination is never held.
+     - ``held``
+     - 6
+   * - A held destination counts as free.
+     - ``claim``
+     - 6
+   * - A closing entry is freed when its close is taken.
+     - ``writes``
+     - 9
+   * - The ended-run queue takes every position instead of the last.
+     - ``closes``
+     - 7
+   * - A close is not forwarded to the compare stage.
+     - ``reads``
+     - 7 (momentum), 8 (row, with the momentum assertion removed)
 
 Coverage
 --------

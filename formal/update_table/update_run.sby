@@ -54,7 +54,8 @@ start: chformal -assert -remove formal_update_table/t:$check @start %d
 order: chformal -assert -remove formal_update_table/t:$check @order %d
 held: chformal -assert -remove formal_update_table/t:$check @held %d
 writes: chformal -assert -remove formal_update_table/t:$check @writes %d
-claim: chformal -assert -remove formal_update_table/t:$check @claim %d
+claim: chformal -assert2assume @held
+claim: chformal -assert -remove formal_update_table/t:$check @claim %d @held %d
 closes: chformal -assert -remove formal_update_table/t:$check @closes %d
 reads: chformal -assert -remove formal_update_table/t:$check @reads %d
 cover: chformal -cover -remove formal_update_table/*all_destinations_open formal_update_table/*close_on_demand formal_update_table/*occurrence_waits_on_closing_row formal_update_table/*reopen_after_write formal_update_table/*freed_words_claimed_again
