@@ -2195,12 +2195,17 @@ its closing entry.
        ``row_in_two_runs``
      - reached
 
-The proved tasks use abc pdr, which needs no helper invariants. ``closes``
-and ``reads`` did not finish under pdr within 120 and 300 seconds, so they
-are bounded model checks with smtbmc and yices. Their depths keep each task
-under a minute, and ``reads`` passes step 11, where the cover first reaches a
-row in two runs. The ``claim`` task takes about 90 seconds on the loaded
-machine and has a limit of 600 seconds, the other tasks 180 seconds.
+The proved tasks use abc pdr, which needs no helper invariants. The
+``claim`` task assumes ``held_matches``, which ``held`` proves without
+assumptions, and takes 2 seconds instead of 188. ``closes`` and ``reads``
+did not finish under pdr within 300 seconds, nor within 200 seconds with the
+six proved groups assumed, so they are bounded model checks with smtbmc and
+yices. Their depths keep each task under a minute, and ``reads`` passes step
+11, where the cover first reaches a row in two runs. Every task has a limit of
+180 seconds. In one run of ``python3 dv/run_tests.py --jobs 3 --tests
+'formal_update*'`` at a load average of about 6, the nine run-mode tasks took
+87 seconds together, 48 of them in ``closes`` and 27 in ``reads``, and the
+other seven 1.3 to 2.9 seconds each.
 
 At the table's ports the written pulse is one input, so the proof shows only
 that a run's closing entry, and with it the row and the momentum, stays

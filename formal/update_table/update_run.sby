@@ -11,8 +11,7 @@ reads bmc
 cover
 
 [options]
-~claim: timeout 180
-claim: timeout 600
+timeout 180
 prepare: mode prep
 prepare: skip_prep on
 pdr: mode prove

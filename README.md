@@ -145,7 +145,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` stopped in clock-tree synthesis (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,516 of 3,520), 99.9% of branches (1,460 of 1,462), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
-| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci`. Run mode (`update_run`, nine tasks): six groups proved unbounded by abc pdr, the close at a run's last position checked to 20 cycles and the closing row and momentum reads to 13 cycles from reset, cover reaches a row in two runs at step 11 | `make formal` |
+| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci`. Run mode (`update_run`, nine tasks): six groups proved unbounded by abc pdr, the close at a run's last position checked to 20 cycles and the closing row and momentum reads to 13 cycles from reset, cover reaches a row in two runs at step 11, 87 s of task time for the nine tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
 | `make ci` within 30 minutes on 8 cores | 1,616 s (26 minutes 56 s) in the last clean-clone `.ci/run` with an empty home folder on a quiet machine, and 1,823 s and 1,807 s, over the aim, in the two runs before it, 350 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration (known issues). Earlier clean-clone runs with 313 entries took 1,521 s and 1,604 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
 | Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, all four with their builds ended 98 s into the quiet clean-clone `make ci` | `make model` |
