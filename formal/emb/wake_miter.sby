@@ -65,6 +65,12 @@ mutant/rtl/top/mk_emb.sv $MUTANT_COPY/rtl/top/mk_emb.sv
 --blackboxed-module mk_fp_normalize
 --blackboxed-module mk_fp_round
 --blackboxed-module mk_fp_widen
+--blackboxed-module mk_fp_add
+--blackboxed-module mk_fp_sqrt
+--blackboxed-module mk_fp_sqrt_step
+--blackboxed-module mk_fp_quotient
+--blackboxed-module mk_opt_fold
+--blackboxed-module mk_opt_scalar
 --blackboxed-module mk_row_cache_replace
 --blackboxed-module mk_row_cache_state
 --blackboxed-module mk_row_cache_fill_queue
