@@ -1652,13 +1652,60 @@ the design review's Adagrad rows.
        row.
      - AR3
 
-The RTL does not run Adagrad jobs yet and completes their descriptors with
-status INVALID (cause bit 5), so every test of ``tests_adagrad.txt`` fails at
-its first record and is listed in ``dv/known_failures.txt``. The Adagrad
-checks of the environment have therefore run on the block only with that
-outcome, and the throughput target has not been measured. They were also run
-once on row manager traffic made from the model and handed to the
-environment's hooks directly, outside the committed tests. Clean traffic
+The run-order tests of ``dv/tb/tests_adagrad_races.txt`` turn the
+counterexamples R1 to R8 of the run-mode protocol model into directed cases.
+They hold chosen write responses back through the harness's per-burst latency
+and check, for every watched row, that each run reads its momentum before its
+row and neither before both write responses of every earlier run of the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test
+     - Covers
+     - Review case
+   * - ``adagrad_r1_momentum_response``
+     - Two runs of one row, the momentum response of the first held 3,000
+       cycles, then its momentum address held past the row's response.
+     - R1
+   * - ``adagrad_r2_abort_between_writes``
+     - A software abort after the row write address and before the momentum
+       write, at three points. Both writes must complete.
+     - R2
+   * - ``adagrad_r3_shared_momentum_beat`` (``_shared_beat_random``,
+       ``_long``)
+     - Momentum words of the two ports in one beat written while the other
+       is outstanding.
+     - R3
+   * - ``adagrad_r4_no_contribution``
+     - Runs with no contributing position on FP32 and BF16 tables with
+       signalling NaN rows and momenta, unchanged bit for bit.
+     - R4, AR4
+   * - ``adagrad_r5_held_responses``
+     - Both write responses of a first run held, then only the row's.
+     - R5
+   * - ``adagrad_r6_run_without_write``
+     - A run failed by each cause, followed by the end of the stream or by a
+       second run of the row.
+     - R6
+   * - ``adagrad_r7_consecutive_runs`` (``_zero``),
+       ``adagrad_r8_first_run_latency`` (``_zero``)
+     - Positions (r, bag 0), (s, bag 1), (r, bag 2) with r and s on different
+       ports, with the first run's responses at 3,000 cycles and at 0.
+     - R7, R8, AR1
+   * - ``adagrad_rsr_long_runs``, ``adagrad_unsorted_rules`` (``_long``,
+       ``_fast``), ``adagrad_same_row_only``
+     - Runs of several positions around a run of the other port, a row in
+       many runs of an unsorted job under both rules, and every position on
+       one row.
+     - AR1
+
+Every test of both lists ran on the integrated design with a harness built
+without coverage. The tests that fail are listed in ``dv/known_failures.txt``
+with their reasons. The environment's Adagrad checks were also run once on row
+manager traffic made from the model and handed to the environment's hooks
+directly, outside the committed tests. Clean traffic
 passed, and a momentum written before its row, a wrong byte in a row write, a
 row read under its own outstanding write, a missing run and a run on the other
 port each failed. ``check_adagrad`` passes: every
