@@ -380,3 +380,82 @@ from the gather cases above.
        written after an abort, stated as the one exception for writes.
      - ``scatter_abort_split`` (abort between the two bursts, whole rows
        checked) and ``scatter_rows_4k``.
+
+Adagrad review
+--------------
+
+The Adagrad plan was reviewed before its RTL by a reviewer who had only the
+requirements and the plan. Its cases are numbered AG. The run-mode Murphi
+models were written after the review and before the run-mode RTL, and their
+counterexamples R1 to R8 are listed with their tests in ``model/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AG1
+     - A new run of a row joined the run just closed. Positions (r, bag 0),
+       (s, bag 1), (r, bag 2) with r and s on different ports are three runs,
+       but port 0 saw r twice in a row and the scatter-add forward joined the
+       second to the first, so the row got one step instead of two.
+     - Wrong result
+     - A position that starts a run never joins. The close made by a run's
+       last position takes its closing entry in that cycle and is forwarded
+       to the compare stage, and the new run waits for both write responses
+       of the old one.
+     - ``adagrad_rsr``, ``adagrad_rsr_long_runs``,
+       ``adagrad_r7_consecutive_runs``, ``adagrad_r8_first_run_latency``,
+       ``adagrad_unsorted``, ``adagrad_unsorted_rules``, ``run_pipeline.m``
+       (``make model``), and the update-table proof's run-mode tasks
+       ``kinds`` (unbounded) and ``reads`` (13 cycles).
+   * - AG2
+     - The updated row had nowhere to live between the apply steps and the
+       write channel. Freeing the destination at the last apply step lost
+       data at FP32 dimension 1,024 with W slower than the steps, ``m'`` in a
+       freed register could be overwritten by the next run, and an abort
+       during the apply steps left a started row without data.
+     - Lost data, hang
+     - Apply steps write the narrowed words back over ``G``, the drain takes
+       them to the row writer, ``m'`` travels with the drained row, and the
+       first row address is issued only after the drain. A run of an aborted
+       job drains as failed unless its row has gone to the writer.
+     - ``adagrad_wide_rows`` (W held low 700 of every 850 cycles),
+       ``adagrad_abort_apply``, ``adagrad_abort_drain``,
+       ``adagrad_r2_abort_between_writes``, with the final table and momenta
+       checked by the prefix rule.
+   * - AG3
+     - No unit folded the 64 lane sums, one shared adder made a run take at
+       least 65 cycles, one lane-sum register held a dimension-1,024 run for
+       about 110 cycles, and the divider for ``s / D`` existed only outside
+       the ports.
+     - Missed target
+     - Per port a fold tree of nine pipelined adders (a fold every 8 cycles,
+       fewer for short rows), two lane-sum register sets and a scalar path
+       with its own divider by ``D``, square root and FP32 divider.
+     - ``perf_adagrad_fp16_d128`` (target met, README), the reported
+       ``perf_adagrad_fp32_d8`` and ``perf_adagrad_bf16_d1024``, and the
+       ``fp_opt`` unit test. Full-size timing of the new blocks has not been
+       run (README known issues).
+   * - AG4
+     - Dropped contributions reused the gather path's +0 elements, so an
+       infinite weight on a failed gradient read gave NaN, and a run with
+       every read failed still rewrote a signalling-NaN momentum as the
+       canonical NaN.
+     - Wrong result
+     - A non-contributing position issues no FMA step, the first
+       contributing position starts from +0, and a run with none drains as
+       failed and writes nothing.
+     - ``adagrad_weighted_infinity``, ``adagrad_all_dropped``,
+       ``adagrad_bag_range``, ``adagrad_r4_no_contribution``.
+   * - AG5
+     - The momentum base was not checked, so base 0x1002 put a momentum
+       across two beats and base + 4 x rows could pass 2^48.
+     - Wrong result
+     - The descriptor check requires a momentum base that is a multiple of 4
+       and a momentum array below 2^48 (cause bits 3 and 4).
+     - ``adagrad_invalid`` and the job engine unit test.
