@@ -75,10 +75,11 @@ Units
      - Arbitration of the descriptor, array, completion and output streams onto
        the 256-bit manager.
    * - Index streamer
-     - ``mk_index_streamer``, ``mk_index_streamer_fetch``,
-       ``mk_index_streamer_scan``, ``mk_index_streamer_queue``,
+     - ``mk_index_streamer``, ``mk_index_streamer_read``,
+       ``mk_index_streamer_fetch``, ``mk_index_streamer_scan``,
+       ``mk_index_streamer_queue``, ``mk_index_streamer_paths``,
        ``mk_index_streamer_former``, ``mk_index_streamer_scatter``,
-       ``mk_index_streamer_range``
+       ``mk_index_streamer_adagrad``, ``mk_index_streamer_range``
      - 1
      - Array fetch, bag forming at two indices a cycle, bounds check, port
        choice. One ``mk_index_streamer_fetch`` per array issues its bursts,
@@ -87,8 +88,12 @@ Units
        bag counts, indices and weights. ``mk_index_streamer_former`` forms
        gather bags and chooses their port, ``mk_index_streamer_scatter``
        routes scatter-add records by row parity and computes the mean
-       reciprocal, and each of the two holds an ``mk_index_streamer_range``
-       for the bounds check and its log reports.
+       reciprocal, and ``mk_index_streamer_adagrad`` forms Adagrad runs and
+       their gradient addresses. Each of the three holds an
+       ``mk_index_streamer_range`` for the bounds check and its log reports.
+       ``mk_index_streamer_read`` issues the array reads and counts those in
+       flight, and ``mk_index_streamer_paths`` selects the path of the
+       running job and multiplexes the ports and range reports.
    * - Row address generator
      - ``mk_row_addr``, ``mk_row_addr_header_queue``,
        ``mk_row_addr_pipeline``, ``mk_row_addr_window``
@@ -101,8 +106,8 @@ Units
    * - Update table
      - ``mk_update_table``, ``mk_update_table_age``
      - 2
-     - Scatter-add only. Open destinations and closing rows keyed by row
-       address, gradient-buffer claims, joins, opens, closes and the end of
+     - Scatter-add and Adagrad (run mode). Open destinations and closing
+       rows keyed by row address, parking slots of Adagrad runs, gradient-buffer claims, joins, opens, closes and the end of
        the job at the port. ``mk_update_table_age`` keeps the order in which
        destinations were last opened or joined and picks the oldest idle one
        to close.
@@ -122,18 +127,21 @@ Units
        kinds passed on with each step.
    * - Reduction datapath
      - ``mk_reduce``, ``mk_reduce_group``, ``mk_reduce_bags``,
-       ``mk_reduce_rows``
+       ``mk_reduce_rows``, ``mk_optimizer``, ``mk_opt_fold``,
+       ``mk_opt_scalar``
      - 2
      - 64 FMA lanes, hazard scoreboard, drains. Each ``mk_reduce_group`` is
        one lane group of eight lanes with its accumulator tile and its
        gradient-buffer tile, ``mk_reduce_bags`` keeps the bag regions and the
        drain order of gather bags, and ``mk_reduce_rows`` queues closed
-       destinations and drains them to the row writer.
+       destinations and drains them to the row writer. ``mk_optimizer`` runs
+       the square, fold, scalar and apply stages of Adagrad runs with the fold
+       tree ``mk_opt_fold`` and the scalar path ``mk_opt_scalar``.
    * - Row writer
      - ``mk_row_writer``, ``mk_row_writer_pack``, ``mk_row_writer_response``
      - 2
-     - Scatter-add write-back of closed rows on the row manager's write
-       channels. ``mk_row_writer_pack`` converts words to the table format and
+     - Scatter-add and Adagrad write-back of closed rows, and the momentum
+       word of an Adagrad run, on the row manager's write channels. ``mk_row_writer_pack`` converts words to the table format and
        shifts them into beats with strobes, and ``mk_row_writer_response``
        assigns write IDs, matches responses to rows and logs write errors.
    * - Hot-row cache
