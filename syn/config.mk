@@ -62,21 +62,27 @@ export DIE_AREA ?= $(MK_DIE_AREA_$(UNIT))
 export CORE_AREA ?= $(MK_CORE_AREA_$(UNIT))
 export CORE_UTILIZATION ?= $(if $(MK_CORE_AREA_$(UNIT)),,40)
 
-# The cache's core is sized from its macros rather than from a utilization, because at 40% its
-# macros and their halos covered 61% of the core and the macro placer found no legal arrangement.
-# The 152 data macros (fakeram7_64x28) take 18.63 x 10.0 um each with their halos and the 16 tag
-# macros (fakeregfile_32x46) 10.08 x 20.8 um, 31,700 um2 in all. A square of 280 um holds them as
-# 14 columns by 11 rows plus a row of tags (261 x 131 um), 40% of the core, and leaves about
-# 45,000 um2 for roughly 6,000 um2 of standard cells.
-MK_DIE_AREA_mk_row_cache := 0 0 284 284
-MK_CORE_AREA_mk_row_cache := 2 2 282 282
+# The cache's core is sized from its macros rather than from a utilization. The 16 data macros
+# (fakeram7_64x256) take 37.25 x 50.8 um each with their halos and the 8 tag macros
+# (fakeregfile_64x64) 12.36 x 32.0 um, 33,400 um2 in all, 37% of a 300 um square, which leaves
+# about 56,000 um2 for roughly 6,000 um2 of standard cells.
+MK_DIE_AREA_mk_row_cache := 0 0 304 304
+MK_CORE_AREA_mk_row_cache := 2 2 302 302
 # The cache's ports meet flops of the top level that hang on the same clock tree. The cache's
 # own tree reached its flops about 0.9 ns after the clock port and its data macros 0.72 to
 # 1.20 ns after it, and against an ideal port clock the port delays asked for 0.76 ns of hold
 # buffering at the inputs, more than clock-tree synthesis may insert (syn/constraint.sdc).
 MK_PORT_LATENCY_mk_row_cache := 900
 export MK_PORT_LATENCY = $(MK_PORT_LATENCY_$(UNIT))
-export PLACE_DENSITY ?= 0.60
+# The cache's cells are spread wider, because buffers in front of its data macros' pin edges
+# could not be legalized at 0.60. Its timing-driven global placement diverged (GPL-0305), so it
+# is placed for wire length and routability, and its timing is repaired after placement.
+MK_PLACE_DENSITY_mk_row_cache := 0.45
+MK_GPL_TIMING_DRIVEN_mk_row_cache := 0
+export PLACE_DENSITY ?= $(if $(MK_PLACE_DENSITY_$(UNIT)),$(MK_PLACE_DENSITY_$(UNIT)),0.60)
+ifneq ($(MK_GPL_TIMING_DRIVEN_$(UNIT)),)
+export GPL_TIMING_DRIVEN = $(MK_GPL_TIMING_DRIVEN_$(UNIT))
+endif
 export MACRO_PLACE_HALO = 2 2
 
 # the machine is shared by several builds

@@ -28,14 +28,18 @@ module mk_ram_1r1w #(
 
 `ifdef MK_ASAP7
 
-  // macro choice
+  // macro choice, footprints of the LEF views in nm
   localparam int TILES = 3;
   localparam int unsigned TILE_DEPTHS[TILES] = '{128, 64, 32};
   localparam int unsigned TILE_WIDTHS[TILES] = '{64, 64, 46};
-  localparam longint unsigned TILE_AREAS[TILES] = '{275188, 229324, 82413};
+  localparam int unsigned TILE_SIZES_X[TILES] = '{8360, 8360, 6080};
+  localparam int unsigned TILE_SIZES_Y[TILES] = '{33600, 28000, 16800};
 
-  // areas in 0.001 um2, with a fixed charge per macro so that ties go to fewer, larger macros
-  localparam longint unsigned MACRO_OVERHEAD = 50000;
+  // every macro costs its footprint with the placement halo (MACRO_PLACE_HALO in syn/config.mk)
+  // and 400 um2 more, about a 20 um square of rows for its pin buffers and routing channel, so
+  // that a wide array takes a few wide macros rather than many narrow ones the placer cannot fit
+  localparam longint unsigned MACRO_HALO = 2000;
+  localparam longint unsigned MACRO_OVERHEAD = 400_000_000;
 
   function automatic int cheapest_tile();
     longint unsigned best_cost = 0;
@@ -43,7 +47,9 @@ module mk_ram_1r1w #(
     for (int tile = 0; tile < TILES; tile++) begin
       int unsigned banks = (DEPTH + TILE_DEPTHS[tile] - 1) / TILE_DEPTHS[tile];
       int unsigned columns = (WIDTH + TILE_WIDTHS[tile] - 1) / TILE_WIDTHS[tile];
-      longint unsigned cost = longint'(banks * columns) * (TILE_AREAS[tile] + MACRO_OVERHEAD);
+      longint unsigned footprint = (TILE_SIZES_X[tile] + 2 * MACRO_HALO) *
+          (TILE_SIZES_Y[tile] + 2 * MACRO_HALO);
+      longint unsigned cost = longint'(banks * columns) * (footprint + MACRO_OVERHEAD);
       if (tile == 0 || cost < best_cost) begin
         best_cost = cost;
         best = tile;

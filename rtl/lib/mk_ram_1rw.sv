@@ -13,7 +13,7 @@ module mk_ram_1rw #(
 
 `ifdef MK_ASAP7
 
-  // macro choice
+  // macro choice, footprints of the LEF views in nm
   localparam int TILES = 15;
   localparam int unsigned TILE_DEPTHS[TILES] = '{
       256,
@@ -49,26 +49,46 @@ module mk_ram_1rw #(
       21,
       20
   };
-  localparam longint unsigned TILE_AREAS[TILES] = '{
-      2751883,
-      1375941,
-      1517411,
-      687971,
-      343985,
-      365484,
-      343985,
-      3353857,
-      171993,
-      61810,
-      75247,
-      67185,
-      59122,
-      56435,
-      53748
+  localparam int unsigned TILE_SIZES_X[TILES] = '{
+      33250,
+      16720,
+      33250,
+      16720,
+      16720,
+      8930,
+      8360,
+      20330,
+      4180,
+      6080,
+      14630,
+      13110,
+      5890,
+      5510,
+      5320
+  };
+  localparam int unsigned TILE_SIZES_Y[TILES] = '{
+      84000,
+      84000,
+      46800,
+      42000,
+      21600,
+      42000,
+      42000,
+      166600,
+      42000,
+      11200,
+      6000,
+      6000,
+      11200,
+      11200,
+      11200
   };
 
-  // areas in 0.001 um2, with a fixed charge per macro so that ties go to fewer, larger macros
-  localparam longint unsigned MACRO_OVERHEAD = 50000;
+  // every macro costs its footprint with the placement halo (MACRO_PLACE_HALO in syn/config.mk)
+  // and 400 um2 more, about a 20 um square of rows for its pin buffers and routing channel, so
+  // that a wide array takes a few wide macros rather than many narrow ones the placer cannot fit
+  localparam longint unsigned MACRO_HALO = 2000;
+  localparam longint unsigned MACRO_OVERHEAD = 400_000_000;
 
   function automatic int cheapest_tile();
     longint unsigned best_cost = 0;
@@ -76,7 +96,9 @@ module mk_ram_1rw #(
     for (int tile = 0; tile < TILES; tile++) begin
       int unsigned banks = (DEPTH + TILE_DEPTHS[tile] - 1) / TILE_DEPTHS[tile];
       int unsigned columns = (WIDTH + TILE_WIDTHS[tile] - 1) / TILE_WIDTHS[tile];
-      longint unsigned cost = longint'(banks * columns) * (TILE_AREAS[tile] + MACRO_OVERHEAD);
+      longint unsigned footprint = (TILE_SIZES_X[tile] + 2 * MACRO_HALO) *
+          (TILE_SIZES_Y[tile] + 2 * MACRO_HALO);
+      longint unsigned cost = longint'(banks * columns) * (footprint + MACRO_OVERHEAD);
       if (tile == 0 || cost < best_cost) begin
         best_cost = cost;
         best = tile;
