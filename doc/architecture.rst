@@ -766,92 +766,116 @@ valid, pending and pseudo-LRU bits, error log) are flops.
      - Depth x width (bits)
      - Ports
      - Instances
+     - Macros per instance
    * - Table descriptors
      - ``mk_regs_table``
      - 1,024 x 127
      - 1RW
      - 1
+     - 4 ``fakeram_256x128``
    * - Bag counts
      - ``mk_index_streamer_queue``
      - 128 x 210
      - 1R1W
      - 1
+     - 4 ``fakeregfile_128x64``
    * - Indices
      - ``mk_index_streamer_queue``
      - 256 x 266
      - 1R1W
      - 1
+     - 10 ``fakeregfile_128x64``
    * - Weights
      - ``mk_index_streamer_queue``
      - 128 x 266
      - 1R1W
      - 1
+     - 5 ``fakeregfile_128x64``
    * - Index buffer, even and odd records
      - ``mk_row_addr``
      - 256 x 83
      - 1R1W
      - 2 per port, 4
+     - 4 ``fakeregfile_128x64``
    * - Bag headers
      - ``mk_row_addr_header_queue``
      - 64 x 108
      - 1R1W
      - 1 per port, 2
+     - 2 ``fakeregfile_64x64``
    * - Beat buffer
      - ``mk_rob``
      - 512 x 512
      - 1R1W
      - 1 per port, 2
+     - 32 ``fakeregfile_128x64``
    * - Entry information
      - ``mk_rob``
      - 256 x 121
      - 1R1W
      - 1 per port, 2
+     - 4 ``fakeregfile_128x64``
    * - Tails (scale and bias)
      - ``mk_rob``
      - 256 x 64, byte mask
      - 1R1W
      - 1 per port, 2
+     - 2 ``fakeregfile_128x64``
    * - Cache reservations
      - ``mk_rob_tracker``
      - 512 x 45
      - 1R1W
      - 1 per port, 2
+     - 4 ``fakeregfile_128x64``
    * - Accumulator tiles
      - ``mk_reduce_group``
      - 128 x 256
      - 1R1W
      - 8 per port, 16
+     - 4 ``fakeregfile_128x64``
    * - Gradient buffer tiles
      - ``mk_reduce_group``
      - 64 x 256
      - 1R1W
      - 8 per port, 16
+     - 4 ``fakeregfile_64x64``
    * - Bag information
      - ``mk_reduce_bags``
      - 128 x 107
      - 1R1W
      - 1 per port, 2
+     - 2 ``fakeregfile_128x64``
    * - Row write addresses
      - ``mk_row_writer_response``
      - 64 x 48
      - 1R1W
      - 1 per port, 2
+     - 1 ``fakeregfile_64x64``
    * - Cache tags
      - ``mk_row_cache``
      - 64 x 272 (8 tags of 34 bits), mask per tag
      - 1R1W
      - 4, one a bank
+     - 5 ``fakeregfile_64x64``
    * - Cache data
      - ``mk_row_cache_data``
      - 64 x 512
      - 1RW
      - 32, one a way and bank
+     - 2 ``fakeram7_64x256``
    * - Output response addresses
      - ``mk_out_writer_axi``
      - 128 x 43
      - 1R1W
      - 1
+     - 1 ``fakeregfile_128x64``
 
 RAMs sit behind ``mk_ram_1rw`` and ``mk_ram_1r1w``, which hold a behavioral
 model for simulation and tile onto the ASAP7 fakeram and fakeregfile macros
 with ``MK_ASAP7`` defined. Each wrapper enables its macros only on an access.
+A wrapper takes the macro whose tiling costs the least area, where every macro
+costs its LEF footprint with the 2 um placement halo on each side and a further
+400 um2 for the buffers at its pin edge and the channel to its neighbours. The
+design holds 346 macros, of which the cache takes 64 data and 20 tag macros. A
+cache with two ways, the size laid out on its own, has 16 data and 8 tag
+macros (two ``fakeregfile_64x64`` per tag bank).

@@ -60,11 +60,11 @@ gate:
 	@python3 $(SYN_ROOT)/syn/gate/gate.py --work $(SYN_WORK) --build $(abspath $(BUILD))/gate \
 	  $(PNR_SELECTED)
 
-# reset from X in Icarus on the whole netlist of make synth, within a memory and a wall-clock limit
+# reset from X in Icarus on the netlist of make synth or its units (UNIT), in memory and time limits
 GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 GATE_SECONDS ?= 2400
 GATE_MEMORY_GIB ?= 14
 
 gate_synth:
 	@python3 $(SYN_ROOT)/syn/gate/gate.py --build $(abspath $(BUILD))/gate --netlist $(GATE_NETLIST) \
-	  --top mk_emb --seconds $(GATE_SECONDS) --memory-gib $(GATE_MEMORY_GIB)
+	  --top $(if $(UNIT),$(UNIT),mk_emb) --seconds $(GATE_SECONDS) --memory-gib $(GATE_MEMORY_GIB)

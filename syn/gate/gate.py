@@ -69,34 +69,34 @@ def macro_models():
 
 
 def ports(netlist, top):
-    # read line by line, because a whole synthesized block is several hundred megabytes
+    # read line by line, because a whole synthesized block is several hundred megabytes, and take
+    # a unit by its own name or by the per-instance name that read_slang gives it (mk_rob$...)
     declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;")
-    header = re.compile(rf"^module {re.escape(top)}\b")
-    found, inside = [], False
+    header = re.compile(rf"^module (\\?{re.escape(top)}(?:\$\S*)?)\s*\(")
+    found, module = [], None
     with open(netlist) as handle:
         for line in handle:
-            if not inside:
-                inside = bool(header.match(line))
+            if module is None:
+                opened = header.match(line)
+                module = opened.group(1) + " " if opened else None
                 continue
             if line.startswith("endmodule"):
-                return found
+                return module, found
             match = declaration.match(line)
             if match:
                 direction, high, low, name = match.groups()
-                width = int(high) - int(low) + 1 if high else 1
-                found.append((direction, width, name))
+                found.append((direction, int(high) - int(low) + 1 if high else 1, name + " "))
     raise ValueError(f"no module {top} in {netlist}")
 
 
 def reset_bench(top, port_list, path):
-    names = {name for _, _, name in port_list}
-    has_reset = "rst_n" in names
+    has_reset = "rst_n " in {name for _, _, name in port_list}
     checked = [(width, name) for direction, width, name in port_list
-               if direction == "output" and (CONTROL.search(name) or not has_reset)]
+               if direction == "output" and (CONTROL.search(name.strip()) or not has_reset)]
     lines = ["`timescale 1ns / 1ps", "module mk_gate_reset_tb;", "  reg clk = 1'b0;",
              "  reg rst_n = 1'b0;", "  integer errors = 0;", "  integer cycle;"]
     for direction, width, name in port_list:
-        if name in ("clk", "rst_n"):
+        if name in ("clk ", "rst_n "):
             continue
         kind = "reg" if direction == "input" else "wire"
         value = f" = {width}'d0" if direction == "input" else ""
@@ -109,7 +109,7 @@ def reset_bench(top, port_list, path):
     lines.append("    begin")
     for width, name in checked:
         lines.append(f"      if (^{name} === 1'bx) begin")
-        lines.append(f"        $display(\"X on {name} = %b at cycle %0d\", {name}, cycle);")
+        lines.append(f"        $display(\"X on {name.strip(chr(92))}= %b at cycle %0d\", {name}, cycle);")
         lines.append("        errors = errors + 1;")
         lines.append("      end")
     lines.append("    end")
@@ -137,8 +137,8 @@ def reset_bench(top, port_list, path):
 
 def reset_check(unit, top, netlist, folder, log):
     bench = folder / "reset_tb.v"
-    port_list = ports(netlist, top)
-    reset_bench(top, port_list, bench)
+    module, port_list = ports(netlist, top)
+    reset_bench(module, port_list, bench)
     cells = sorted((PLATFORM / "verilog" / "stdcell").glob("*RVT*.v"))
     macros, _ = macro_models()
     binary = folder / "reset.vvp"
@@ -245,7 +245,7 @@ def main():
     parser.add_argument("--build", type=pathlib.Path, required=True)
     parser.add_argument("--only", choices=("reset", "bench"))
     parser.add_argument("--netlist", type=pathlib.Path, help="a whole synthesized block instead of units")
-    parser.add_argument("--top", default="mk_emb")
+    parser.add_argument("--top", nargs="+", default=["mk_emb"], help="the block, or units in it")
     parser.add_argument("--seconds", type=float, help="wall-clock limit of all commands together")
     parser.add_argument("--memory-gib", type=float, help="address-space limit of each command")
     parser.add_argument("units", nargs="*")
@@ -256,7 +256,7 @@ def main():
         LIMITS["memory"] = int(arguments.memory_gib * 2**30)
 
     if arguments.netlist:
-        return block_check(arguments.netlist, arguments.top, arguments.build / arguments.top)
+        return max(block_check(arguments.netlist, top, arguments.build / top) for top in arguments.top)
     if not arguments.units or arguments.work is None:
         parser.error("units and --work are needed without --netlist")
 
