@@ -83,6 +83,12 @@ export PLACE_DENSITY ?= $(if $(MK_PLACE_DENSITY_$(UNIT)),$(MK_PLACE_DENSITY_$(UN
 ifneq ($(MK_GPL_TIMING_DRIVEN_$(UNIT)),)
 export GPL_TIMING_DRIVEN = $(MK_GPL_TIMING_DRIVEN_$(UNIT))
 endif
+# Each way's clock gate drives its data macros across the core on unbuffered wires, which left
+# the macros 0.87 to 1.42 ns behind the clock port and asked for 6,400 hold buffers in front of
+# the latest ones, more than detailed placement legalized in its default window.
+MK_LEGALIZE_mk_row_cache := $(MK_ROOT)/syn/legalize.tcl
+export PRE_CTS_TCL = $(MK_LEGALIZE_$(UNIT))
+export PRE_GLOBAL_ROUTE_TCL = $(MK_LEGALIZE_$(UNIT))
 export MACRO_PLACE_HALO = 2 2
 
 # the machine is shared by several builds
