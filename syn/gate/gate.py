@@ -69,10 +69,9 @@ def macro_models():
 
 
 def ports(netlist, top):
-    # read line by line, because a whole synthesized block is several hundred megabytes, and take
-    # a unit by its own name or by the per-instance name that read_slang gives it (mk_rob$...)
+    # read line by line, because a whole synthesized block is several hundred megabytes
     declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;")
-    header = re.compile(rf"^module (\\?{re.escape(top)}(?:\$\S*)?)\s*\(")
+    header = re.compile(rf"^module (\\?{re.escape(top)})\s*\(")
     found, module = [], None
     with open(netlist) as handle:
         for line in handle:
