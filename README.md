@@ -14,8 +14,9 @@ on memory timing.
 The `ID` register reads 0x4D4B0101, whose `VERSION_MAJOR` and `VERSION_MINOR`
 fields give 1.1. Release 1.1 adds gradient scatter-add to release 1.0, with its
 proof, mutants, cover points, power figures and full-size timing. The gaps that
-remain (the row cache's layout, the gate level of the whole netlist) are in the
-known issues.
+remain (the row cache's layout, the reset from X of three units' netlists, and
+a top-level test with more than three units as netlists) are in the known
+issues.
 
 ```
               APB4                                   Q-Channel
@@ -142,7 +143,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
-| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` stopped in clock-tree synthesis (known issues), and the other units were not laid out | `make pnr UNIT=name` |
+| 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,516 of 3,520), 99.9% of branches (1,460 of 1,462), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
@@ -310,9 +311,9 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 
 | item | reason |
 |---|---|
-| Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time. `mk_row_cache` with two ways (51,861 cells, 168 macros) is a missed target after three attempts. At 40% and 25% utilization it failed macro placement or stopped in global placement. With the core sized from its macros (280 um square, 28% utilization) it placed every macro and met setup at the slow corner after detailed placement with ideal clocks (+181.6 ps, fill-queue head to a data macro's address), then stopped in clock-tree synthesis when hold repair reached its buffer limit (13,610 buffers, hold -760.4 ps from an input to a flop), with output setup at -502.8 ps on `port1_result_data`, because the port delays were taken against an ideal clock while the tree adds about 0.9 ns at the flops and 0.72 to 1.20 ns at the data macros. That run is the best figure. `syn/constraint.sdc` now takes the cache's port delays against a virtual clock with 900 ps of source latency (`MK_PORT_LATENCY` in `syn/config.mk`), which after floorplan repair leaves +87.7 ps on the fill path, as before, and in an OpenSTA check of the placed ports outside make +395.4 ps on `port1_result_data`. The third attempt, on the same core with that constraint, stopped in timing-driven global placement after 76 minutes (GPL-0305, the step length diverged), and a trial run with `GPL_TIMING_DRIVEN=0` on the command line placed globally in 25 minutes but failed detailed placement (DPL-0036, buffers on the data macros' nets could not be legalized). The cache was not routed, and `make gate` did not run on it. A larger core or a lower `PLACE_DENSITY` for the cache is the next step. The units that were not laid out keep the figures of `make synth` before placement, so the fill path's setup margin (+87.1 ps) is confirmed after placement only by a clock tree built and timed with OpenSTA outside make (+169.5 ps). |
+| Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
-| Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those flops have a synchronous reset in the RTL, and whether the X comes from the pessimism of the simulated cells in their next-state logic or from a reset that the netlist lacks was not found. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
+| Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those bits do reset in the netlist. Synthesis merged the reset into their next-state logic so that the flop's own output reaches the last cell twice (for the allocation pointer's top bit, an OA21 whose other input is an OAI21 of the same bit), which gives 0 under reset for either value of the bit but X in a simulation that starts from X. The fetch pointers' bits end in the same OA21 pattern. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
 | Row writer and update table clocked in gather jobs | Each port's row writer and update table sit on the port clock and take 6.0 mW and 4.1 mW of the gather busy figure, where they have no work. Both are quiet while the port is idle, and the port clock stops then. |
 | `make formal` time and proof limits | The reorder-buffer design is read and prepared once per run (`build rob_tags prepare`, 52 s), and each of its 28 tasks reads the result in 3 to 6 s instead of 45 to 89 s. The update-table design is prepared likewise (`build update_table prepare`, 3 s). Each task has its own sby work folder and status database, because tasks started together under one `--prefix` shared a database that a task started with `-f` deleted, which failed a task with a disk I/O error in two of four runs of the update-table proof. `python3 dv/run_tests.py --jobs 2 --tests formal` passed all 40 entries in 1,621 s of wall time at a load of 9 to 20. Two at a time on a shared machine (load 8 to 12), `make formal` took 1,135 s of wall time and 2,267 s of task time, 2,130 s of it in the reorder-buffer tasks (longest 347 s, `formal_tracker_bursts`) and 85 s in the twelve update-table tasks. `make formal` alone on 8 cores was not timed (about 6 minutes expected). Each reorder-buffer task has 1,500 s of wall time. In a clean-clone `make ci` beside a unit layout and other builds (load average about 20), `formal_tracker_bursts` and `formal_entry_queue` ran past the earlier limit of 840 s and failed, while the quiet clean-clone `make ci` took at most 266 s for any task. |
