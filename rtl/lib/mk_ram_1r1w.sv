@@ -32,8 +32,8 @@ module mk_ram_1r1w #(
   localparam int TILES = 3;
   localparam int unsigned TILE_DEPTHS[TILES] = '{128, 64, 32};
   localparam int unsigned TILE_WIDTHS[TILES] = '{64, 64, 46};
-  localparam int unsigned TILE_SIZES_X[TILES] = '{8360, 8360, 6080};
-  localparam int unsigned TILE_SIZES_Y[TILES] = '{33600, 28000, 16800};
+  localparam longint unsigned TILE_SIZES_X[TILES] = '{8360, 8360, 6080};
+  localparam longint unsigned TILE_SIZES_Y[TILES] = '{33600, 28000, 16800};
 
   // every macro costs its footprint with the placement halo (MACRO_PLACE_HALO in syn/config.mk)
   // and 400 um2 more, about a 20 um square of rows for its pin buffers and routing channel, so

@@ -49,7 +49,7 @@ module mk_ram_1rw #(
       21,
       20
   };
-  localparam int unsigned TILE_SIZES_X[TILES] = '{
+  localparam longint unsigned TILE_SIZES_X[TILES] = '{
       33250,
       16720,
       33250,
@@ -66,7 +66,7 @@ module mk_ram_1rw #(
       5510,
       5320
   };
-  localparam int unsigned TILE_SIZES_Y[TILES] = '{
+  localparam longint unsigned TILE_SIZES_Y[TILES] = '{
       84000,
       84000,
       46800,
