@@ -7,16 +7,20 @@ reduces each bag in exact FP32 arithmetic and writes the pooled vectors and a
 completion record over a 256-bit AXI4 manager. Scatter-add jobs run the same
 arrays backwards for training. Each bag's gradient is scaled and added into
 every table row the bag names, and the rows are written back in place over
-write channels of the two row managers, atomic per row. `make test` compares
-every result bit for bit with the reference model, and results do not depend
-on memory timing.
+write channels of the two row managers, atomic per row. Adagrad jobs take
+(index, bag) pairs sorted by index, sum the gradients of every run of equal
+indices and apply one row-wise Adagrad step to the row and to its momentum in
+place. `make test` compares every result bit for bit with the reference model,
+and results do not depend on memory timing.
 
 The `ID` register reads 0x4D4B0101, whose `VERSION_MAJOR` and `VERSION_MINOR`
 fields give 1.1. Release 1.1 adds gradient scatter-add to release 1.0, with its
 proof, mutants, cover points, power figures and full-size timing. The gaps that
 remain (the row cache's layout, the reset from X of three units' netlists, and
 a top-level test with more than three units as netlists) are in the known
-issues.
+issues. Adagrad jobs are built and tested at the top level, but their closure
+for release 1.2 (mutants, cover points, full-size timing, power and layout)
+has not been done, so the version stays 1.1.
 
 ```
               APB4                                   Q-Channel
@@ -42,6 +46,7 @@ issues.
            |  +------------+  |
            |                  |   each port: mk_row_addr (window) -> mk_rob -> mk_unpack -> mk_reduce
            |                  |   scatter-add: mk_row_addr -> mk_update_table -> ... -> mk_reduce
+           |                  |   Adagrad: ... -> mk_reduce (mk_optimizer: square, fold, scalar, apply)
       m0_* 512-bit       m1_* 512-bit      -> mk_row_writer
       AXI4 read and write
 ```
@@ -85,6 +90,18 @@ issues.
   starts and never uses the cache or the windows. Errors, aborts (every row
   keeps a prefix of its updates), the rows-written counter and the Q-Channel
   cover the write channels.
+- Fused row-wise Adagrad jobs (`CONTROL[24:23]` = 2) on FP32, FP16 and BF16
+  tables with a momentum array named in the table descriptor, in sum and
+  weighted-sum modes. The index streamer forms runs of equal indices and sends
+  each whole to the port of its row. The port reads the momentum, the row and
+  one gradient vector per position, sums the gradients into `G` with the FMA
+  lanes, and a per-port optimizer unit squares `G` through the same lanes,
+  folds the lane sums with a tree of nine pipelined adders, computes
+  `m' = m + s / D` and `k = lr / (sqrt(m') + eps)` in a pipelined scalar path
+  (square root and FP32 divider of its own) and writes
+  `narrow(fma(-k, G, row))` back. The row writer then writes the row and the
+  momentum. Errors, aborts (each row and its momentum keep the same prefix of
+  their runs), isolation and the Q-Channel follow scatter-add jobs.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`, the
@@ -98,7 +115,7 @@ test plan in `doc/verification.rst` and the mutation table in
 | `rtl/` | package, interfaces, units, wrappers, `mk_emb.f` (design) and `mk_emb_chk.f` (bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the C++ top-level harness, its test lists and the reference model (`dv/tb`, `dv/model`), Python arithmetic checks (`dv/check`), coverage modules, exclusions and check (`dv/coverage`), mutants (`dv/mutants`) |
 | `formal/` | SymbiYosys proofs of the reorder buffer's tag bookkeeping and the update table's bookkeeping, the output writer's `busy_while_offered` task, and the miters that prove mutants M30, M64, M72 and M73 equivalent |
-| `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline |
+| `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline, and of both in the run mode of Adagrad jobs |
 | `syn/` | OpenROAD flow configuration, constraints, flattening wrappers of units (`syn/wrap`), timing, layout report, gate-level and power scripts for ASAP7 |
 | `sw/` | register header |
 | `doc/` | specification and design documents (reStructuredText) |
@@ -141,6 +158,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 |---|---|---|
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 96.9% and 96.7% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
 | Scatter-add throughput, the architecture's target for release 1.1 (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 96.9% and 97.5% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
+| Adagrad throughput, the architecture's target (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, 4,000 positions over unique random rows sorted by index, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 86.3% and 87.4% (port 0 and port 1), on a harness built without coverage | `perf_adagrad_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
@@ -151,7 +169,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci`. Run mode (`update_run`, nine tasks): six groups proved unbounded by abc pdr, the close at a run's last position checked to 20 cycles and the closing row and momentum reads to 13 cycles from reset, cover reaches a row in two runs at step 11, 87 s of task time for the nine tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
 | `make ci` within 30 minutes on 8 cores | 1,616 s (26 minutes 56 s) in the last clean-clone `.ci/run` with an empty home folder on a quiet machine, and 1,823 s and 1,807 s, over the aim, in the two runs before it, 350 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration (known issues). Earlier clean-clone runs with 313 entries took 1,521 s and 1,604 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
-| Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, all four with their builds ended 98 s into the quiet clean-clone `make ci` | `make model` |
+| Murphi models under five minutes | six models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, `run_protocol` 4,105,684 (55 to 75 s with two threads), `run_pipeline` 853,694 (27 to 35 s); all six took 214 s in one `make model` run beside other builds | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
 port over the cycles from its first read request to its last beat.
@@ -179,6 +197,18 @@ data beat, measured on seed 1.
 | the same with separate read and write bandwidth (`perf_scatter_fp16_d128_separate`) | 89.8% | 89.2% | reported |
 | Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64 (`perf_scatter_zipf`) | 76.8%, 0.687 row reads an index | 68.4%, 0.652 row reads an index | reported |
 | every index the same row (`perf_scatter_one_row`) | no traffic | 1,600 indices in 14,532 cycles, one row read and one row write | reported |
+
+For Adagrad jobs the figure counts the same cycles as for scatter-add, measured
+on seed 1 with a harness built without coverage.
+
+| Adagrad case (test in `make test`) | port 0 | port 1 | bound |
+|---|---|---|---|
+| FP16 dim 128, FP32 gradients, shared bandwidth (`perf_adagrad_fp16_d128`) | 86.3% | 87.4% | at least 80% |
+| the same with separate read and write bandwidth (`perf_adagrad_fp16_d128_separate`) | 82.5% | 82.6% | reported |
+| Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64, sorted by index (`perf_adagrad_zipf`), 6,000 positions in 2,855 runs (2.10 a run), 9.76 memory beats a position | 83.0% | 80.6% | reported |
+| BF16 rows of dimension 1,024 (`perf_adagrad_bf16_d1024`), 131 memory beats a position | 77.7% | 77.7% | reported |
+| FP32 rows of dimension 8 (`perf_adagrad_fp32_d8`) | see known issues | | reported |
+| every position the same row (`perf_adagrad_one_row`) | no traffic | 1,600 positions in 14,552 cycles from the doorbell, one run | reported |
 
 | empty-bag case (test in `make test`) | cycles from doorbell to completion | bound |
 |---|---|---|
