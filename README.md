@@ -346,12 +346,14 @@ figures unchanged).
 
 Each item is a missed or unmeasured target, a check that is not run or does
 not pass, or a weakness found by review. A failing test would be listed with
-its reason in `dv/known_failures.txt`, which lists none, and would not fail
-`make ci`.
+its reason in `dv/known_failures.txt`, is listed below too, and does not
+fail `make ci`.
 
 | item | reason |
 |---|---|
-| Adagrad jobs not built | `doc/interface.rst` specifies Adagrad jobs (operation 2 in `CONTROL[24:23]`). The RTL does not implement them yet and completes such a descriptor with status INVALID (cause bit 5, a reserved control bit set). |
+| Adagrad closure | Adagrad jobs are built and pass their top-level tests, but the closure that a release needs has not been done: no mutant rows have been drawn over the Adagrad RTL, no cover modules for the optimizer unit, the run mode of the update table or the streamer's Adagrad path are in the test plan, `make synth`, `make timing` and `make power` have not been run with the Adagrad RTL, and the optimizer unit has not been laid out. The arithmetic blocks were synthesized alone with the stock flow outside make (worst setup slack before placement +1,354 ps in the fold tree and +1,085 ps in the scalar path), and no figure of the whole optimizer unit exists. The version stays 1.1. |
+| Adagrad destination held to the write responses | A run's destination stays claimed until both of its writes are answered, not only until its drain, which lowers the throughput of short rows (FP32 dimension 8). |
+| Index streamer top over 600 lines | After the Adagrad path was split off and the array reads and path selection moved to `mk_index_streamer_read` and `mk_index_streamer_paths`, `mk_index_streamer.sv` holds 619 lines. The error log and events are the next part to move. |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those bits do reset in the netlist. Synthesis merged the reset into their next-state logic so that the flop's own output reaches the last cell twice (for the allocation pointer's top bit, an OA21 whose other input is an OAI21 of the same bit), which gives 0 under reset for either value of the bit but X in a simulation that starts from X. The fetch pointers' bits end in the same OA21 pattern. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
@@ -360,7 +362,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
+| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | `make ci` time | Three clean-clone `.ci/run`s of the tree with 350 entries took 1,823 s, 1,807 s and 1,616 s, so the 30-minute aim is met only with little margin and was missed by 23 s and 7 s. The 37 top-level tests added since the runs of 1,521 s and 1,604 s add 558 s of job time, and the job time of the whole run is 12,834 s, so 8 slots cannot finish before about 1,604 s. M50's copy still builds the whole top-level harness without coverage (601 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. |
