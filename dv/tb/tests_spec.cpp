@@ -202,7 +202,7 @@ void test_spec_register_fields(Env& env) {
   // table descriptor words keep only their fields
   const uint32_t last = reg::kTable + 32 * 1023;
   const uint32_t visible[8] = {0xFFFFFFFF, 0x0000FFFF, 0xFFFFFFFF, 0x0000FFFF,
-                               0x07FFFFFF, 0x00000107, 0x00000000, 0x00000000};
+                               0x07FFFFFF, 0x00000107, 0xFFFFFFFF, 0x0000FFFF};
   for (uint32_t word = 0; word < 8; word++) env.write(last + 4 * word, 0xFFFFFFFF);
   for (uint32_t word = 0; word < 8; word++) {
     const uint32_t value = env.read(last + 4 * word);
@@ -439,7 +439,7 @@ void test_spec_held_aborts(Env& env) {
   for (uint32_t seq = 0; seq < 10; seq++) expect_status(env, seq, mk::kStatusOk);
 }
 
-// descriptor bytes 0x30 to 0x3F are reserved and ignored
+// descriptor bytes 0x30 to 0x3F are ignored by gather and scatter-add jobs
 
 void test_spec_descriptor_reserved(Env& env) {
   start(env);
