@@ -604,6 +604,9 @@ void test_adagrad_random(Env& env) {
                                    env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall, pitch));
   }
   for (int round = 0; round < 3; round++) {
+    // The jobs are posted only once every error of the round is in place, because each job's
+    // prediction sees the errors present when it is posted and the ring runs with all of them.
+    std::vector<mk::JobDescriptor> descriptors;
     for (int job = 0; job < 4; job++) {
       const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
       AdagradSpec spec = random_spec(env, table, static_cast<uint32_t>(env.h.rng.range(1, 150)),
@@ -620,8 +623,9 @@ void test_adagrad_random(Env& env) {
       if (env.h.rng.chance(30) && descriptor.bags)
         add_read_error(env, descriptor.gradient_address(static_cast<uint32_t>(env.h.rng.range(0, descriptor.bags - 1))),
                        kRespDecerr);
-      adagrad.post(descriptor);
+      descriptors.push_back(descriptor);
     }
+    for (const mk::JobDescriptor& descriptor : descriptors) adagrad.post(descriptor);
     env.ring();
     finish(env, adagrad, name);
     clear_errors(env);
