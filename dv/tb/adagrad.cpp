@@ -261,6 +261,8 @@ void Adagrad::on_read(int port, const ReadBurst& burst) {
   if (!job) return;
   const mk::AdagradPrediction& a = env_.prediction(job->seq).adagrad;
   const uint64_t end = burst.address + kBeat * burst.beats;
+  const std::pair<uint64_t, uint64_t> previous = previous_read_[port];
+  previous_read_[port] = {burst.address, end};
   AdagradTraffic& t = traffic[port];
   t.read_beats += burst.beats;
   for (uint64_t line = burst.address / kBeat; line < end / kBeat; line++)
@@ -295,21 +297,30 @@ void Adagrad::on_read(int port, const ReadBurst& burst) {
   }
 
   // a gradient vector of a position on this port
+  // The second half of a vector split at 4 KB can have the shape of a read of the next vector, so
+  // it is told apart by the first half, which the port issues just before it.
   auto gradients = job->gradient_parts.find(burst.address);
-  if (gradients != job->gradient_parts.end())
+  if (gradients != job->gradient_parts.end()) {
+    bool matched = false;
+    bool first = false;
+    bool second = false;
     for (size_t i : gradients->second) {
       const mk::AdagradGradient& g = a.gradients[i];
       if (g.port != static_cast<uint32_t>(port)) continue;
       const std::vector<Part> parts = parts_of(g.address, a.gradient_bytes);
-      for (size_t k = 0; k < parts.size(); k++)
-        if (parts[k].first_line() == burst.address && parts[k].line_end() == end) {
-          if (k == 0) {
-            t.gradient_reads++;
-            job->reads[2][port]++;
-          }
-          return;
-        }
+      for (size_t k = 0; k < parts.size(); k++) {
+        if (parts[k].first_line() != burst.address || parts[k].line_end() != end) continue;
+        matched = true;
+        if (k == 0) first = true;
+        else if (previous == std::make_pair(parts[k - 1].first_line(), parts[k - 1].line_end())) second = true;
+      }
     }
+    if (first && !second) {
+      t.gradient_reads++;
+      job->reads[2][port]++;
+    }
+    if (matched) return;
+  }
 
   // a row of this port, whose own bytes are under no write
   auto rows = job->row_parts.find(burst.address);
@@ -532,6 +543,7 @@ void Adagrad::reset() {
   bursts_.clear();
   completions_ = 0;
   current_ = -1;
+  previous_read_[0] = previous_read_[1] = {};
 }
 
 void Adagrad::check(const char* name) {

@@ -133,6 +133,7 @@ class Adagrad {
   std::map<uint32_t, Job> jobs_;
   size_t completions_ = 0;
   int64_t current_ = -1;
+  std::pair<uint64_t, uint64_t> previous_read_[2];
   std::map<std::tuple<int, uint32_t, uint64_t, uint64_t>, Burst> bursts_;
   std::function<void(const ReadBurst&, uint64_t)> read_hooks_[2];
   std::function<void(RowWriteBurst&, uint64_t)> address_hooks_[2];
