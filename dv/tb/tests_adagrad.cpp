@@ -525,6 +525,7 @@ void test_adagrad_reset(Env& env) {
   Adagrad adagrad(env);
   const Table table = adagrad_table(env, adagrad, 528, 600, 128, mk::kFp32, Values::kHashed, 576, 32);
   for (int round = 0; round < 2; round++) {
+    const size_t records = env.record_count();
     adagrad.submit(random_spec(env, table, 600, 30, true));
     env.h.run_until(
         [&] {
@@ -534,10 +535,11 @@ void test_adagrad_reset(Env& env) {
             data |= write.wants_data();
             response |= write.responses_pending() > 0;
           }
-          return (address && data && response) || env.record_count() > 0;
+          return (address && data && response) || env.record_count() > records;
         },
         400000, "row and momentum writes in flight on AW, W and B");
-    if (env.record_count() > 0) fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
+    if (env.record_count() > records)
+      fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
     env.h.assert_reset();
     env.h.run(6);
     adagrad.reset();
