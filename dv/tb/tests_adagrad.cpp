@@ -525,6 +525,7 @@ void test_adagrad_reset(Env& env) {
   Adagrad adagrad(env);
   const Table table = adagrad_table(env, adagrad, 528, 600, 128, mk::kFp32, Values::kHashed, 576, 32);
   for (int round = 0; round < 2; round++) {
+    const size_t records = env.record_count();
     adagrad.submit(random_spec(env, table, 600, 30, true));
     env.h.run_until(
         [&] {
@@ -534,10 +535,11 @@ void test_adagrad_reset(Env& env) {
             data |= write.wants_data();
             response |= write.responses_pending() > 0;
           }
-          return (address && data && response) || env.record_count() > 0;
+          return (address && data && response) || env.record_count() > records;
         },
         400000, "row and momentum writes in flight on AW, W and B");
-    if (env.record_count() > 0) fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
+    if (env.record_count() > records)
+      fail(format("%s: the job completed before writes were in flight on AW, W and B", name));
     env.h.assert_reset();
     env.h.run(6);
     adagrad.reset();
@@ -604,6 +606,9 @@ void test_adagrad_random(Env& env) {
                                    env.h.rng.chance(20) ? Values::kSpecials : Values::kSmall, pitch));
   }
   for (int round = 0; round < 3; round++) {
+    // The jobs are posted only once every error of the round is in place, because each job's
+    // prediction sees the errors present when it is posted and the ring runs with all of them.
+    std::vector<mk::JobDescriptor> descriptors;
     for (int job = 0; job < 4; job++) {
       const Table& table = tables[env.h.rng.range(0, tables.size() - 1)];
       AdagradSpec spec = random_spec(env, table, static_cast<uint32_t>(env.h.rng.range(1, 150)),
@@ -620,8 +625,9 @@ void test_adagrad_random(Env& env) {
       if (env.h.rng.chance(30) && descriptor.bags)
         add_read_error(env, descriptor.gradient_address(static_cast<uint32_t>(env.h.rng.range(0, descriptor.bags - 1))),
                        kRespDecerr);
-      adagrad.post(descriptor);
+      descriptors.push_back(descriptor);
     }
+    for (const mk::JobDescriptor& descriptor : descriptors) adagrad.post(descriptor);
     env.ring();
     finish(env, adagrad, name);
     clear_errors(env);
