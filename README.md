@@ -207,7 +207,7 @@ on seed 1 with a harness built without coverage.
 | the same with separate read and write bandwidth (`perf_adagrad_fp16_d128_separate`) | 82.5% | 82.6% | reported |
 | Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64, sorted by index (`perf_adagrad_zipf`), 6,000 positions in 2,855 runs (2.10 a run), 9.76 memory beats a position | 83.0% | 80.6% | reported |
 | BF16 rows of dimension 1,024 (`perf_adagrad_bf16_d1024`), 131 memory beats a position | 77.7% | 77.7% | reported |
-| FP32 rows of dimension 8 (`perf_adagrad_fp32_d8`) | see known issues | | reported |
+| FP32 rows of dimension 8 (`perf_adagrad_fp32_d8`) | see the test's log | | reported |
 | every position the same row (`perf_adagrad_one_row`) | no traffic | 1,600 positions in 14,552 cycles from the doorbell, one run | reported |
 
 | empty-bag case (test in `make test`) | cycles from doorbell to completion | bound |
@@ -346,13 +346,14 @@ figures unchanged).
 
 Each item is a missed or unmeasured target, a check that is not run or does
 not pass, or a weakness found by review. A failing test would be listed with
-its reason in `dv/known_failures.txt`, is listed below too, and does not
-fail `make ci`.
+its reason in `dv/known_failures.txt`, which lists none, and would not fail
+`make ci`.
 
 | item | reason |
 |---|---|
 | Adagrad closure | Adagrad jobs are built and pass their top-level tests, but the closure that a release needs has not been done: no mutant rows have been drawn over the Adagrad RTL, no cover modules for the optimizer unit, the run mode of the update table or the streamer's Adagrad path are in the test plan, `make synth`, `make timing` and `make power` have not been run with the Adagrad RTL, and the optimizer unit has not been laid out. The arithmetic blocks were synthesized alone with the stock flow outside make (worst setup slack before placement +1,354 ps in the fold tree and +1,085 ps in the scalar path), and no figure of the whole optimizer unit exists. The version stays 1.1. |
 | Adagrad destination held to the write responses | A run's destination stays claimed until both of its writes are answered, not only until its drain, which lowers the throughput of short rows (FP32 dimension 8). |
+| Adagrad read counts at 4 KB boundaries | The Adagrad monitor counts a gradient vector split at 4 KB as one read only when its second half follows its first half on the port, and counts a row read split there likewise. Two real reads whose bursts look the same as such a pair (a vector ending just before a 4 KB boundary and the next vector) would be counted as one. No test produces that case. |
 | Index streamer top over 600 lines | After the Adagrad path was split off and the array reads and path selection moved to `mk_index_streamer_read` and `mk_index_streamer_paths`, `mk_index_streamer.sv` holds 619 lines. The error log and events are the next part to move. |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
