@@ -39,7 +39,7 @@ UNITS = [
 # writes these points once added up over the holders, which is left out here, and once per
 # instance (coverage_write.cpp).
 SHARED_UNITS = {
-    "mk_index_streamer_range_cov": ("former", "scatter"),
+    "mk_index_streamer_range_cov": ("former", "scatter", "adagrad"),
 }
 
 # State machines of the control units, each a case statement on its state register. Verilator
