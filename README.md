@@ -366,7 +366,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
-| `make ci` time | The last clean-clone `make ci` took 1,593 s with 422 entries, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met only with little margin. M50's copy still builds the whole top-level harness without coverage (about 400 to 600 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. `dv/times.txt` has no expected times for the Adagrad entries, so the runner schedules them last. |
+| `make ci` time | The last clean-clone `make ci` took 1,593 s with 422 entries, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met only with little margin. M50's copy still builds the whole top-level harness without coverage (about 400 to 600 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the entries new to that run were added to `dv/times.txt` from it. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. The run-mode tasks assume none of the scatter-add invariants and start from reset, and two of their groups are bounded: `closes` (20 cycles) and `reads` (13 cycles, past the step-11 cover of a row in two runs), because pdr did not finish them. The proof sees the written pulse as one input, so that the pulse follows the last write response of both the row and the momentum is left to the row writer's checker in simulation, as are the parking ring and the owned words of a run's gradient requests. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | Start and end of a scatter-add job at the ports | A scatter-add job starts when every job ahead of it has committed, and no job starts behind it until its record is queued, neither of which is visible at the ports. The environment gives a scatter-add job the row traffic from its first array read to the first array read of another job or its own completion record's write address, so it relies on the jobs' arrays not sharing a 32-byte beat. |
