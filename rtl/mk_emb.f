@@ -53,6 +53,7 @@ rtl/port/mk_reduce.sv
 rtl/port/mk_reduce_bags.sv
 rtl/port/mk_reduce_rows.sv
 rtl/port/mk_reduce_group.sv
+rtl/port/mk_optimizer.sv
 rtl/port/mk_rob_lookup.sv
 rtl/port/mk_rob.sv
 rtl/port/mk_rob_tracker.sv
@@ -74,6 +75,9 @@ rtl/ctrl/mk_index_streamer_former.sv
 rtl/ctrl/mk_index_streamer_queue.sv
 rtl/ctrl/mk_index_streamer_scan.sv
 rtl/ctrl/mk_index_streamer_scatter.sv
+rtl/ctrl/mk_index_streamer_adagrad.sv
+rtl/ctrl/mk_index_streamer_read.sv
+rtl/ctrl/mk_index_streamer_paths.sv
 rtl/ctrl/mk_job_engine.sv
 rtl/ctrl/mk_job_engine_check.sv
 rtl/ctrl/mk_job_engine_slot.sv

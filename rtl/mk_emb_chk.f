@@ -5,6 +5,7 @@ rtl/ctrl/mk_index_streamer_range_chk.sv
 rtl/ctrl/mk_index_streamer_former_chk.sv
 rtl/ctrl/mk_index_streamer_queue_chk.sv
 rtl/ctrl/mk_index_streamer_scatter_chk.sv
+rtl/ctrl/mk_index_streamer_adagrad_chk.sv
 rtl/ctrl/mk_out_writer_chk.sv
 rtl/ctrl/mk_out_writer_axi_chk.sv
 rtl/ctrl/mk_job_engine_chk.sv
@@ -19,6 +20,7 @@ rtl/lib/mk_ram_1rw_bank_chk.sv
 rtl/lib/mk_fifo_chk.sv
 rtl/port/mk_port_chk.sv
 rtl/port/mk_reduce_chk.sv
+rtl/port/mk_optimizer_chk.sv
 rtl/port/mk_rob_chk.sv
 rtl/port/mk_rob_tracker_chk.sv
 rtl/port/mk_rob_lookup_chk.sv

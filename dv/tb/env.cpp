@@ -33,6 +33,7 @@ bool source_allowed(uint32_t code, uint32_t source) {
     case mk::kLogIndexRange:
     case mk::kLogOffset:
     case mk::kLogArrayRead:
+    case mk::kLogBagRange:
       return source == mk::kSourceStreamer;
     case mk::kLogRowRead:
       return source == mk::kSourcePort0 || source == mk::kSourcePort1;
@@ -399,7 +400,14 @@ uint32_t Env::post(const mk::JobDescriptor& descriptor) {
   const uint32_t index_bytes = descriptor.index_bytes();
   const mk::JobPrediction& p = alternatives_[seq].front();
   job_arrays_[seq] = {{descriptor.offset_base, (descriptor.bags + 1ull) * index_bytes}};
-  if (descriptor.bags > 0 && descriptor.bags < (1u << 20)) {
+
+  // an Adagrad job reads its index, bag-number and weight arrays by position
+  if (descriptor.adagrad()) {
+    const uint64_t positions = descriptor.positions;
+    job_arrays_[seq] = {{descriptor.offset_base, positions * index_bytes},
+                        {descriptor.index_base, positions * index_bytes}};
+    if (descriptor.pooling() == mk::kWeightedSum) job_arrays_[seq].push_back({descriptor.weight_base, positions * 4});
+  } else if (descriptor.bags > 0 && descriptor.bags < (1u << 20)) {
     auto offset = [&](uint64_t b) {
       const uint64_t address = descriptor.offset_base + b * index_bytes;
       return index_bytes == 8 ? h.memory.read64(address) : h.memory.read32(address);
@@ -906,8 +914,10 @@ void Env::check_log(const LogContents& log) {
                     bound.max));
     }
   }
+  // an Adagrad job also ends with INDEX_ERROR for a bag number past BAGS
   for (const auto& [seq, code] : cause_code)
-    if (!seen[{seq, code}]) fail(format("job %u: no error log entry with code %u for its status", seq, code));
+    if (!seen[{seq, code}] && !(code == mk::kLogIndexRange && seen[{seq, mk::kLogBagRange}]))
+      fail(format("job %u: no error log entry with code %u for its status", seq, code));
 }
 
 // a row read error comes from a port whose row manager answered a beat of the row or gradient with an error
@@ -917,6 +927,8 @@ void Env::check_row_error_source(const mk::LogEntry& entry) const {
   const mk::JobPrediction& p = *chosen->second;
   uint64_t bytes = mk::row_bytes(p.table.format(), p.table.dim());
   for (const mk::ScatterGradient& g : p.scatter.gradients)
+    if (g.address == entry.detail) bytes = g.bytes;
+  for (const mk::AdagradGradient& g : p.adagrad.gradients)
     if (g.address == entry.detail) bytes = g.bytes;
   const uint32_t port = entry.source - mk::kSourcePort0;
   const std::set<uint64_t>& failed = h.row[port].error_beat_numbers;

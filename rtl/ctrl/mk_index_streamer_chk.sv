@@ -61,6 +61,7 @@ module mk_index_streamer_chk
     input logic [1:0] scatter_header_valid,
     input logic [1:0][1:0] scatter_record_valid,
     input logic scatter_idle,
+    input logic [1:0] adagrad_active,
     input logic group_load,
     input logic [1:0] group_valid,
     input logic [1:0] group_port,
@@ -293,6 +294,11 @@ module mk_index_streamer_chk
         !(gather_active[port] && (scatter_header_valid[port] ||
                                   scatter_record_valid[port] != 2'b00)));
 
+    adagrad_path_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        adagrad_active[port] |-> !gather_active[port] && !scatter_header_valid[port] &&
+        scatter_record_valid[port] == 2'b00);
+
     scatter_header_of_scatter_job :
     assert property (@(posedge clk) disable iff (!rst_n)
         scatter_header_valid[port] |-> scatter[header[port].slot] &&
@@ -371,32 +377,38 @@ bind mk_index_streamer mk_index_streamer_chk #(
     .retired(retired),
     .stream_done(events.stream_done),
     .in_flight({in_flight[3], in_flight[2], in_flight[1], in_flight[0]}),
-    .burst_end(burst_end),
+    .burst_end(u_read.burst_end),
     .arrived_slot(arrived_slot),
     .array_beat_valid(array_beat_valid),
     .beat_known(beat_known),
     .grant(|reserve),
-    .granted_slot(granted_slot),
+    .granted_slot(u_read.granted_slot),
     .index_pop(index_pop),
     .index_head_slot(u_index_queue.head0.slot),
     .weight_pop(weight_pop),
     .weight_head_slot(u_weight_queue.head0.slot),
-    .current_slot(scatter_index_pop != '0 ? sequence_slot : u_former.current.slot),
+    .current_slot(u_paths.adagrad_index_pop != '0 ? u_paths.u_adagrad.active_slot :
+                  u_paths.scatter_index_pop != '0 ? sequence_slot :
+                  u_paths.u_former.current.slot),
     .count_pop(count_pop),
     .count_head_slot(u_count_queue.head0.slot),
     .sequence_slot(sequence_slot),
     .scatter(scatter),
     .gather_active({
-      gather_port1.header_valid || gather_port1.record_valid != 2'b00,
-      gather_port0.header_valid || gather_port0.record_valid != 2'b00
+      u_paths.gather_port1.header_valid || u_paths.gather_port1.record_valid != 2'b00,
+      u_paths.gather_port0.header_valid || u_paths.gather_port0.record_valid != 2'b00
     }),
-    .scatter_header_valid({scatter_port1.header_valid, scatter_port0.header_valid}),
-    .scatter_record_valid({scatter_port1.record_valid, scatter_port0.record_valid}),
-    .scatter_idle(scatter_holds == '0),
-    .group_load(u_scatter.stage_load),
-    .group_valid(u_scatter.group.valid),
-    .group_port(u_scatter.group.port),
-    .group_row(u_scatter.group.row),
+    .scatter_header_valid({u_paths.scatter_port1.header_valid, u_paths.scatter_port0.header_valid}),
+    .scatter_record_valid({u_paths.scatter_port1.record_valid, u_paths.scatter_port0.record_valid}),
+    .scatter_idle(u_paths.scatter_holds == '0),
+    .adagrad_active({
+      u_paths.adagrad_port1.header_valid || u_paths.adagrad_port1.record_valid != 2'b00,
+      u_paths.adagrad_port0.header_valid || u_paths.adagrad_port0.record_valid != 2'b00
+    }),
+    .group_load(u_paths.u_scatter.stage_load),
+    .group_valid(u_paths.u_scatter.group.valid),
+    .group_port(u_paths.u_scatter.group.port),
+    .group_row(u_paths.u_scatter.group.row),
     .outstanding(outstanding),
     .busy(busy)
 );

@@ -85,7 +85,9 @@ module mk_index_streamer_scatter
       weight: '0,
       out_of_range: 1'b0,
       last: 1'b1,
-      terminate: 1'b1
+      terminate: 1'b1,
+      drop: 1'b0,
+      gradient: '0
   };
 
   // port signals as arrays
@@ -263,6 +265,7 @@ module mk_index_streamer_scatter
   bag_count_t remaining;
   logic finished;
   logic [1:0] take;
+  log_code_e range_code_unused;
 
   assign bag_pop = bag_used != '0 && bag_ready[bag_read] && (!current_valid || finished);
 
@@ -306,6 +309,8 @@ module mk_index_streamer_scatter
       .index_count(index_count),
       .index_entry(index_entry),
       .index_flag(index_flag),
+      .extra_flag(2'b00),
+      .extra_detail('0),
       .weight_count(weight_count),
       .take(take),
       .weight_pop(weight_pop),
@@ -316,7 +321,8 @@ module mk_index_streamer_scatter
       .range_valid(range_valid),
       .range_stop(range_stop),
       .range_slot(range_slot),
-      .range_index(range_index)
+      .range_index(range_index),
+      .range_code(range_code_unused)
   );
 
   // flagged indices are dropped here, and a bag cut by a stop or an abort ends with what it took
@@ -392,7 +398,9 @@ module mk_index_streamer_scatter
               weight: lane0_here ? stage_q.coefficient[0] : stage_q.coefficient[1],
               out_of_range: 1'b0,
               last: stage_q.bag_end && !(lane0_here && lane1_here),
-              terminate: 1'b0
+              terminate: 1'b0,
+              drop: 1'b0,
+              gradient: '0
           },
           first: !seen[port]
       };
@@ -402,7 +410,9 @@ module mk_index_streamer_scatter
               weight: stage_q.coefficient[1],
               out_of_range: 1'b0,
               last: stage_q.bag_end,
-              terminate: 1'b0
+              terminate: 1'b0,
+              drop: 1'b0,
+              gradient: '0
           },
           first: 1'b0
       };

@@ -7,16 +7,20 @@ reduces each bag in exact FP32 arithmetic and writes the pooled vectors and a
 completion record over a 256-bit AXI4 manager. Scatter-add jobs run the same
 arrays backwards for training. Each bag's gradient is scaled and added into
 every table row the bag names, and the rows are written back in place over
-write channels of the two row managers, atomic per row. `make test` compares
-every result bit for bit with the reference model, and results do not depend
-on memory timing.
+write channels of the two row managers, atomic per row. Adagrad jobs take
+(index, bag) pairs sorted by index, sum the gradients of every run of equal
+indices and apply one row-wise Adagrad step to the row and to its momentum in
+place. `make test` compares every result bit for bit with the reference model,
+and results do not depend on memory timing.
 
 The `ID` register reads 0x4D4B0101, whose `VERSION_MAJOR` and `VERSION_MINOR`
 fields give 1.1. Release 1.1 adds gradient scatter-add to release 1.0, with its
 proof, mutants, cover points, power figures and full-size timing. The gaps that
 remain (the row cache's layout, the reset from X of three units' netlists, and
 a top-level test with more than three units as netlists) are in the known
-issues.
+issues. Adagrad jobs are built and tested at the top level, but their closure
+for release 1.2 (mutants, cover points, full-size timing, power and layout)
+has not been done, so the version stays 1.1.
 
 ```
               APB4                                   Q-Channel
@@ -42,6 +46,7 @@ issues.
            |  +------------+  |
            |                  |   each port: mk_row_addr (window) -> mk_rob -> mk_unpack -> mk_reduce
            |                  |   scatter-add: mk_row_addr -> mk_update_table -> ... -> mk_reduce
+           |                  |   Adagrad: ... -> mk_reduce (mk_optimizer: square, fold, scalar, apply)
       m0_* 512-bit       m1_* 512-bit      -> mk_row_writer
       AXI4 read and write
 ```
@@ -85,6 +90,18 @@ issues.
   starts and never uses the cache or the windows. Errors, aborts (every row
   keeps a prefix of its updates), the rows-written counter and the Q-Channel
   cover the write channels.
+- Fused row-wise Adagrad jobs (`CONTROL[24:23]` = 2) on FP32, FP16 and BF16
+  tables with a momentum array named in the table descriptor, in sum and
+  weighted-sum modes. The index streamer forms runs of equal indices and sends
+  each whole to the port of its row. The port reads the momentum, the row and
+  one gradient vector per position, sums the gradients into `G` with the FMA
+  lanes, and a per-port optimizer unit squares `G` through the same lanes,
+  folds the lane sums with a tree of nine pipelined adders, computes
+  `m' = m + s / D` and `k = lr / (sqrt(m') + eps)` in a pipelined scalar path
+  (square root and FP32 divider of its own) and writes
+  `narrow(fma(-k, G, row))` back. The row writer then writes the row and the
+  momentum. Errors, aborts (each row and its momentum keep the same prefix of
+  their runs), isolation and the Q-Channel follow scatter-add jobs.
 
 The specification is `doc/interface.rst`. The design is described in
 `doc/architecture.rst`, the review of the plan in `doc/design_review.rst`, the
@@ -98,7 +115,7 @@ test plan in `doc/verification.rst` and the mutation table in
 | `rtl/` | package, interfaces, units, wrappers, `mk_emb.f` (design) and `mk_emb_chk.f` (bound checkers) |
 | `dv/` | unit testbenches (`dv/unit`), the C++ top-level harness, its test lists and the reference model (`dv/tb`, `dv/model`), Python arithmetic checks (`dv/check`), coverage modules, exclusions and check (`dv/coverage`), mutants (`dv/mutants`) |
 | `formal/` | SymbiYosys proofs of the reorder buffer's tag bookkeeping and the update table's bookkeeping, the output writer's `busy_while_offered` task, and the miters that prove mutants M30, M64, M72 and M73 equivalent |
-| `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline |
+| `model/` | Murphi models of the read protocol, the window and cache pipelines, the scatter-add update protocol and the update table pipeline, and of both in the run mode of Adagrad jobs |
 | `syn/` | OpenROAD flow configuration, constraints, flattening wrappers of units (`syn/wrap`), timing, layout report, gate-level and power scripts for ASAP7 |
 | `sw/` | register header |
 | `doc/` | specification and design documents (reStructuredText) |
@@ -141,17 +158,18 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 |---|---|---|
 | Throughput: at least 85% of read-data cycles carry data on both ports, cache off, random rows, FP16 dimension 128, pooling factor 40, 200 to 264 cycles of latency | 96.9% and 96.7% (port 0 and port 1) | `perf_fp16_d128` in `make test` |
 | Scatter-add throughput, the architecture's target for release 1.1 (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, unique random rows, pooling factor 40, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 96.9% and 97.5% (port 0 and port 1) | `perf_scatter_fp16_d128` in `make test` |
+| Adagrad throughput, the architecture's target (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, 4,000 positions over unique random rows sorted by index, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 86.3% and 87.4% (port 0 and port 1), on a harness built without coverage | `perf_adagrad_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (3,516 of 3,520), 99.9% of branches (1,460 of 1,462), 94 of 94 state-machine points, 206 of 206 cover points (the scatter-add points included). The update table, the row writer and the index streamer are at 100% of lines and branches, and toggles reach 89% in the control unit testbenches | coverage check in `make test` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,210 of 4,215), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `make ci` below, checked again after two exclusions followed their moved lines and two were added for the table's new words. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
-| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci` | `make formal` |
+| Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci`. Run mode (`update_run`, nine tasks): six groups proved unbounded by abc pdr, the close at a run's last position checked to 20 cycles and the closing row and momentum reads to 13 cycles from reset, cover reaches a row in two runs at step 11, 87 s of task time for the nine tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
-| `make ci` within 30 minutes on 8 cores | 1,616 s (26 minutes 56 s) in the last clean-clone `.ci/run` with an empty home folder on a quiet machine, and 1,823 s and 1,807 s, over the aim, in the two runs before it, 350 tests, proof tasks and checks, 70 mutant rows, four models, lint and elaboration (known issues). Earlier clean-clone runs with 313 entries took 1,521 s and 1,604 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
-| Murphi models under five minutes | four models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, all four with their builds ended 98 s into the quiet clean-clone `make ci` | `make model` |
+| `make ci` within 30 minutes on 8 cores | 1,593 s (26 minutes 33 s) in a clean-clone `make ci` with `JOBS=7` of the tree with Adagrad, one commit of test fixes and coverage exclusions before the landed tree, beside a three-job test run: 422 tests, proof tasks and checks, 70 mutant rows, six models, lint and elaboration. It failed only on the coverage check's moved exclusions, which were then fixed and checked on its data. Earlier clean-clone `.ci/run`s with 350 entries took 1,616 s, 1,823 s and 1,807 s. A 2-core machine was not measured (about four times as long is expected) | `make ci` |
+| Murphi models under five minutes | six models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, `run_protocol` 4,105,684 (55 to 75 s with two threads), `run_pipeline` 853,694 (27 to 35 s); all six took 214 s in one `make model` run beside other builds | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
 port over the cycles from its first read request to its last beat.
@@ -179,6 +197,18 @@ data beat, measured on seed 1.
 | the same with separate read and write bandwidth (`perf_scatter_fp16_d128_separate`) | 89.8% | 89.2% | reported |
 | Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64 (`perf_scatter_zipf`) | 76.8%, 0.687 row reads an index | 68.4%, 0.652 row reads an index | reported |
 | every index the same row (`perf_scatter_one_row`) | no traffic | 1,600 indices in 14,532 cycles, one row read and one row write | reported |
+
+For Adagrad jobs the figure counts the same cycles as for scatter-add, measured
+on seed 1 with a harness built without coverage.
+
+| Adagrad case (test in `make test`) | port 0 | port 1 | bound |
+|---|---|---|---|
+| FP16 dim 128, FP32 gradients, shared bandwidth (`perf_adagrad_fp16_d128`) | 86.3% | 87.4% | at least 80% |
+| the same with separate read and write bandwidth (`perf_adagrad_fp16_d128_separate`) | 82.5% | 82.6% | reported |
+| Zipf (s = 1.05) over a one-million-row FP32 table of dimension 64, sorted by index (`perf_adagrad_zipf`), 6,000 positions in 2,855 runs (2.10 a run), 9.76 memory beats a position | 83.0% | 80.6% | reported |
+| BF16 rows of dimension 1,024 (`perf_adagrad_bf16_d1024`), 131 memory beats a position | 77.7% | 77.7% | reported |
+| FP32 rows of dimension 8 (`perf_adagrad_fp32_d8`) | see the test's log | | reported |
+| every position the same row (`perf_adagrad_one_row`) | no traffic | 1,600 positions in 14,552 cycles from the doorbell, one run | reported |
 
 | empty-bag case (test in `make test`) | cycles from doorbell to completion | bound |
 |---|---|---|
@@ -321,7 +351,10 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 
 | item | reason |
 |---|---|
-| Adagrad jobs not built | `doc/interface.rst` specifies Adagrad jobs (operation 2 in `CONTROL[24:23]`). The RTL does not implement them yet and completes such a descriptor with status INVALID (cause bit 5, a reserved control bit set). |
+| Adagrad closure | Adagrad jobs are built and pass their top-level tests, but the closure that a release needs has not been done: no mutant rows have been drawn over the Adagrad RTL, no cover modules for the optimizer unit, the run mode of the update table or the streamer's Adagrad path are in the test plan, `make synth`, `make timing` and `make power` have not been run with the Adagrad RTL, and the optimizer unit has not been laid out. The arithmetic blocks were synthesized alone with the stock flow outside make (worst setup slack before placement +1,354 ps in the fold tree and +1,085 ps in the scalar path), and no figure of the whole optimizer unit exists. The version stays 1.1. |
+| Adagrad destination held to the write responses | A run's destination stays claimed until both of its writes are answered, not only until its drain, which lowers the throughput of short rows (FP32 dimension 8). |
+| Adagrad read counts at 4 KB boundaries | The Adagrad monitor counts a gradient vector split at 4 KB as one read only when its second half follows its first half on the port, and counts a row read split there likewise. Two real reads whose bursts look the same as such a pair (a vector ending just before a 4 KB boundary and the next vector) would be counted as one. No test produces that case. |
+| Index streamer top over 600 lines | After the Adagrad path was split off and the array reads and path selection moved to `mk_index_streamer_read` and `mk_index_streamer_paths`, `mk_index_streamer.sv` holds 619 lines. The error log and events are the next part to move. |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those bits do reset in the netlist. Synthesis merged the reset into their next-state logic so that the flop's own output reaches the last cell twice (for the allocation pointer's top bit, an OA21 whose other input is an OAI21 of the same bit), which gives 0 under reset for either value of the bit but X in a simulation that starts from X. The fetch pointers' bits end in the same OA21 pattern. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
@@ -330,11 +363,11 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
+| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
-| `make ci` time | Three clean-clone `.ci/run`s of the tree with 350 entries took 1,823 s, 1,807 s and 1,616 s, so the 30-minute aim is met only with little margin and was missed by 23 s and 7 s. The 37 top-level tests added since the runs of 1,521 s and 1,604 s add 558 s of job time, and the job time of the whole run is 12,834 s, so 8 slots cannot finish before about 1,604 s. M50's copy still builds the whole top-level harness without coverage (601 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. |
-| Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. |
+| `make ci` time | The last clean-clone `make ci` took 1,593 s with 422 entries, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met only with little margin. M50's copy still builds the whole top-level harness without coverage (about 400 to 600 s of job time), because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the entries new to that run were added to `dv/times.txt` from it. |
+| Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. The run-mode tasks assume none of the scatter-add invariants and start from reset, and two of their groups are bounded: `closes` (20 cycles) and `reads` (13 cycles, past the step-11 cover of a row in two runs), because pdr did not finish them. The proof sees the written pulse as one input, so that the pulse follows the last write response of both the row and the momentum is left to the row writer's checker in simulation, as are the parking ring and the owned words of a run's gradient requests. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | Start and end of a scatter-add job at the ports | A scatter-add job starts when every job ahead of it has committed, and no job starts behind it until its record is queued, neither of which is visible at the ports. The environment gives a scatter-add job the row traffic from its first array read to the first array read of another job or its own completion record's write address, so it relies on the jobs' arrays not sharing a 32-byte beat. |
 | Checks of the scatter-add rulings | The environment checks `COUNT_STALLS` of scatter-add jobs only against an upper bound (cycles in which a port could wait), and a lower bound only in `open_scatter_stalls`. The check that no read error answered after an abort is logged counts the two bursts of a row split at 4 KB as two reads, so such a row could log twice unnoticed, and it is skipped when the harness knows no abort time (no software abort and the aborting entry not read by the abort watch). No random test gets an error response after an abort, so the rule is exercised by `open_scatter_abort_read_log` alone. |
