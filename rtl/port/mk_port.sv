@@ -113,9 +113,9 @@ module mk_port
       .busy(reduce_busy)
   );
 
-  // Write path clock. The update table and the row writer have work only in a scatter-add job,
-  // which holds the only active slot from its start to its record, and their own busy and valid
-  // inputs cover the cycles around it.
+  // Write path clock. The update table and the row writer have work only in a scatter-add or
+  // adagrad job, which holds the only active slot from its start to its record, and their own busy
+  // and valid inputs cover the cycles around it.
   logic [JOB_SLOTS-1:0] write_slots;
   logic write_wake;
   logic write_enable;

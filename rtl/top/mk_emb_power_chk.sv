@@ -238,14 +238,14 @@ module mk_emb_power_chk
 
   // The update table and row writer of a port see no clock edge while only gather jobs hold
   // slots. Their clock gate is checked at its enable, which the gate samples at each edge.
-  logic [JOB_SLOTS-1:0] slot_scatter;
+  logic [JOB_SLOTS-1:0] slot_writes;
   logic gather_only;
 
   always_comb begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) slot_scatter[slot] = writes_rows(slot_job[slot]);
+    for (int slot = 0; slot < JOB_SLOTS; slot++) slot_writes[slot] = writes_rows(slot_job[slot]);
   end
 
-  assign gather_only = slot_active != '0 && (slot_active & slot_scatter) == '0;
+  assign gather_only = slot_active != '0 && (slot_active & slot_writes) == '0;
 
   for (genvar port = 0; port < 2; port++) begin : g_write_path
     write_path_off_in_gather :
