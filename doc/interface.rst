@@ -284,7 +284,9 @@ order. ``SQ_HEAD`` is the count of descriptors fetched, and a ring slot may be
 rewritten once ``SQ_HEAD`` has passed it. The block writes one completion
 record per descriptor, in sequence order, at ``CQ_TAIL``. Software consumes
 records and writes its count to ``CQ_HEAD``. The block never writes a record
-while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. The finished job
+while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. Software can only move
+``SQ_TAIL`` and ``CQ_HEAD`` forward. A write that would take back a posted
+descriptor or return a consumed record is refused (see Write rules). The finished job
 then keeps its job slot until there is room, and the block stops fetching once
 all four job slots are held by jobs that wait for room. Jobs that are still
 running do not stop fetching (see the limit under Jobs).
@@ -510,6 +512,11 @@ The following writes complete with ``pslverr`` and have no effect:
   (*v* - ``SQ_HEAD``) mod 2^32 greater than the submission ring size.
 * ``CQ_HEAD`` while ``RING_ENABLE`` is 0, or a value *v* with
   (``CQ_TAIL`` - *v*) mod 2^32 greater than the completion ring size.
+* ``SQ_TAIL`` below its current value, that is a value *v* with
+  (*v* - ``SQ_HEAD``) mod 2^32 below (``SQ_TAIL`` - ``SQ_HEAD``) mod 2^32, and
+  ``CQ_HEAD`` below its current value, that is a value *v* with
+  (``CQ_TAIL`` - *v*) mod 2^32 above (``CQ_TAIL`` - ``CQ_HEAD``) mod 2^32. A
+  write of the value already held is accepted.
 * ``RING_ENABLE`` from 1 to 0 while ``BUSY`` is 1.
 * ``ABORT_JOB`` when the abort would be held and four aborts are already held.
 
