@@ -284,12 +284,14 @@ order. ``SQ_HEAD`` is the count of descriptors fetched, and a ring slot may be
 rewritten once ``SQ_HEAD`` has passed it. The block writes one completion
 record per descriptor, in sequence order, at ``CQ_TAIL``. Software consumes
 records and writes its count to ``CQ_HEAD``. The block never writes a record
-while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. Software can only move
-``SQ_TAIL`` and ``CQ_HEAD`` forward. A write that would take back a posted
-descriptor or return a consumed record is refused (see Write rules). The finished job
+while ``CQ_TAIL - CQ_HEAD`` equals the completion ring size. The finished job
 then keeps its job slot until there is room, and the block stops fetching once
 all four job slots are held by jobs that wait for room. Jobs that are still
 running do not stop fetching (see the limit under Jobs).
+
+Software can only move ``SQ_TAIL`` and ``CQ_HEAD`` forward. A write that would
+take back a posted descriptor or return a consumed record is refused (see Write
+rules).
 
 Jobs
 ~~~~
@@ -339,10 +341,12 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0008
      - ``STATUS``
      - RO
-     - Bit 0 ``BUSY`` (a job in a slot or a descriptor or completion transfer
-       in flight), bit 1 ``HALTED``, bit 2 ``STOPPED`` (Q-Channel, never read
-       as 1 because APB is held while stopped), bit 3 ``HELD_FULL`` (four aborts
-       are held for jobs not yet fetched), bit 4
+     - Bit 0 ``BUSY`` (from the request of a descriptor's read, or its skip
+       by an abort, until the response to its record's write or its drop
+       after a halt, and a posted descriptor that the block has not yet
+       reached does not count), bit 1 ``HALTED``, bit 2 ``STOPPED``
+       (Q-Channel, never read as 1 because APB is held while stopped), bit 3
+       ``HELD_FULL`` (four aborts are held for jobs not yet fetched), bit 4
        ``WAY_CHANGE_BUSY``.
    * - 0x0010
      - ``SQ_BASE_LO``
@@ -387,7 +391,8 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x0050
      - ``ABORT_JOB``
      - WO
-     - Abort the job whose sequence number is written.
+     - Abort the job whose sequence number is written. Bytes that ``pstrb``
+       leaves out are taken as zero.
    * - 0x0054
      - ``ABORT_QUEUE``
      - WO
@@ -463,7 +468,9 @@ no effect. ``pstrb`` selects the bytes written.
    * - 0x00B0
      - ``COUNT_CLEAR``
      - WO
-     - Writing 1 to bit 0 clears the five counters.
+     - Writing 1 to bit 0 clears the five counters. An event in the eight
+       cycles before the write completes may be counted before or after the
+       clear.
    * - 0x00B8
      - ``COUNT_ROWS_WRITTEN_LO``/``HI``
      - RO
@@ -553,6 +560,9 @@ Interrupt causes
    * - 5
      - ``WAY_CHANGE``
      - A way mask change completes.
+
+A cause is set no earlier than the cycle in which ``CQ_TAIL`` or the entry
+count of ``LOG_STATUS`` includes the record or entry that it announces.
 
 Table descriptors
 -----------------
@@ -819,26 +829,28 @@ response on any of its beats is treated as failed. When several rows share one
 read through coalescing, each row applies its own job's rule.
 
 An aborted job issues no new row read and no new output write after the abort
-is taken. The only exception is a row that already holds a reorder-buffer entry
-when the abort is taken and whose read request is still waiting to issue, for
-example while ``arready`` is low or a cache lookup is in progress. Such a read
-is issued. Its reads already issued complete and their data is discarded. Its
-output writes already issued complete. Its completion record, with the status
-of the first cause, is written once its reads have drained and its issued
-writes have their responses, in sequence order with the other records. The
-output vectors of an aborted job are undefined. A bag of the job that has
-closed but whose output write has not started when the abort is taken is not
-written.
+is taken. The only exception is a read, in a job of any kind, that already
+holds a reorder-buffer entry when the abort is taken and whose request is still
+waiting to issue, for example while ``arready`` is low or a cache lookup is in
+progress. Such a read is issued. Its reads already issued complete and their
+data is discarded. Its output writes already issued complete. Its completion
+record, with the status of the first cause, is written once its reads have
+drained and its issued writes have their responses, in sequence order with the
+other records. The output vectors of an aborted job are undefined. A bag of the
+job that has closed but whose output write has not started when the abort is
+taken is not written.
 
-A halted queue fetches no descriptor and writes no completion record. Jobs in
-the slots run to their end and are dropped without records. Records already
-acknowledged stay counted in ``CQ_TAIL``, and so does a record whose write was
-issued before the halt and is answered without error after it. Records are
-counted in sequence order, so no record behind one whose write failed is
-counted. Software recovers by waiting for
-``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring again. Until
-``RING_ENABLE`` is cleared, descriptors posted but not fetched keep the job
-engine's clock running and a Q-Channel request is denied.
+The queue halts two cycles after the failing response arrives. A halted queue
+requests no descriptor read and no completion record write. Those requested
+before the halt (at most two descriptor reads and four record writes) are still
+issued, also while they wait for ready. Jobs in the slots run to their end and
+are dropped without records. Records already acknowledged stay counted in
+``CQ_TAIL``, and so does a record whose write was requested before the halt and
+is answered without error after it. Records are counted in sequence order, so
+no record behind one whose write failed is counted. Software recovers by
+waiting for ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring
+again. Until ``RING_ENABLE`` is cleared, descriptors posted but not fetched
+keep the job engine's clock running and a Q-Channel request is denied.
 
 When several causes end one job in the same cycle, the status is the first
 of INDEX_ERROR, READ_ERROR, OFFSET_ERROR, ARRAY_ERROR and ABORTED. Otherwise
@@ -857,7 +869,9 @@ Software abort
 ~~~~~~~~~~~~~~
 
 ``ABORT_JOB`` names a job by sequence number *s*. The job engine takes the
-abort in one cycle, and the outcome is decided in that cycle:
+abort in one cycle, and the outcome is decided in that cycle. A descriptor is
+fetched once its read data has arrived, so an abort of a descriptor whose read
+is in flight is held.
 
 .. list-table::
    :header-rows: 1
@@ -869,7 +883,9 @@ abort in one cycle, and the outcome is decided in that cycle:
    * - Posted and not fetched
      - Held, if fewer than four aborts are held. The job completes with status
        ABORTED when its turn comes, and its descriptor and arrays are not read
-       (its record has ``TAG`` 0).
+       (its record has ``TAG`` 0). A descriptor whose read was requested
+       before the abort is taken (at most two, also while they wait for
+       ``arready``) is still read, and its data is discarded.
    * - Posted and not fetched, with four aborts held
      - Rejected with ``pslverr``. Held aborts do not change. ``ABORT_STATUS``
        reads 3. An abort of a sequence number that is already held answers
@@ -877,15 +893,20 @@ abort in one cycle, and the outcome is decided in that cycle:
    * - Committed (its record is queued or written), or not posted
      - Ignored. ``ABORT_STATUS`` reads 2 and ``ABORT_IGNORED`` is set.
 
-A job whose completion is queued in the same cycle as the abort is taken is
-committed, so the abort is ignored. A descriptor that has been fetched but not
-yet checked is aborted too and completes with status ABORTED even when it is
-invalid. A queue abort always answers taken. ``ABORT_QUEUE`` takes the value of
-``SQ_TAIL`` in the cycle it is taken. Every job fetched and not committed is
-aborted, and every descriptor from ``SQ_HEAD`` up to that value completes with
-status ABORTED in sequence order without being read. A doorbell written after
-the abort, which on APB is always a later transfer, posts new jobs that run
-normally. Held aborts are dropped when the ring is disabled.
+A held abort takes effect when the fetch reaches its descriptor, which can
+happen while further fetches wait for room. ``SQ_HEAD`` then passes the
+descriptor unread and the abort no longer counts as held. A job whose
+completion is queued in the same cycle as the abort is taken is committed, so
+the abort is ignored. A descriptor that has been fetched but not yet checked is
+aborted too and completes with status ABORTED even when it is invalid. A queue
+abort always answers taken. ``ABORT_QUEUE`` takes the value of ``SQ_TAIL`` in
+the cycle it is taken. Every job fetched and not committed is aborted, and
+every descriptor from ``SQ_HEAD`` up to that value completes with status
+ABORTED in sequence order without being read. A descriptor whose read was
+requested before the queue abort is taken is still read, as for a held abort,
+and its data is discarded. A doorbell written after the abort, which on APB is
+always a later transfer, posts new jobs that run normally. Held aborts are
+dropped when the ring is disabled.
 
 Completion record
 -----------------
@@ -915,8 +936,10 @@ A completion record is 32 bytes.
      - Bags whose output vector was written, including bags whose write got an
        error response. For a scatter-add or Adagrad job, the job's ``BAGS``
        when the status is OK, OK_FLAGGED or WRITE_ERROR, and 0 otherwise.
-   * - 0x14
-     - 
+       For an aborted job a bag whose vector was only partly written may or
+       may not be counted.
+   * - 0x14 to 0x1C
+     -
      - Zero.
 
 .. list-table::
@@ -958,7 +981,8 @@ Error log
 ---------
 
 The error log keeps the 32 oldest unread entries. An entry that arrives when
-the log is full is dropped and counted in ``LOG_STATUS``. Entries from
+the log is full, also in the cycle of a ``LOG_POP``, is dropped and counted in
+``LOG_STATUS``. Entries from
 different units in one cycle are logged in an unspecified order.
 
 .. list-table::
@@ -1131,16 +1155,17 @@ of a row fails, every index of that row is flagged and the row is unchanged,
 whatever the timing.
 
 An abort of a scatter-add job, by software or by the abort rule, stops new
-reads and new row writes. Rows held in the ports are dropped without being
-written. Reads already issued complete and their data is discarded. Row writes
-already started complete. Once the first burst of a row has been issued (its
-``awvalid`` asserted, which AXI does not let the block withdraw), that burst
-and the rest of the row are written too, even after the abort. This is
-the one exception to the rule that an aborted job issues no new write, and it
-applies to a row split at 4 KB. The completion record is written once neither
-port has a read or a write of the job outstanding. After an aborted job every
-row holds the value it had after some prefix of its own updates in index
-order (possibly none, possibly all of them), never a partly written row.
+reads, except as in Errors and aborts, and new row writes. Rows held in the
+ports are dropped without being written. Reads already issued complete and
+their data is discarded. Row writes already started complete. Once the first
+burst of a row has been issued (its ``awvalid`` asserted, which AXI does not
+let the block withdraw), that burst and the rest of the row are written too,
+even after the abort. This is the one exception to the rule that an aborted job
+issues no new write, and it applies to a row split at 4 KB. The completion
+record is written once neither port has a read or a write of the job
+outstanding. After an aborted job every row holds the value it had after some
+prefix of its own updates in index order (possibly none, possibly all of them),
+never a partly written row.
 
 An abort by the abort rule has no fixed cycle at the ports. It takes effect
 no later than its error-log entry, so once an APB read has returned that
@@ -1316,8 +1341,9 @@ when the read is released in the port's issue order, as in scatter-add jobs,
 and a read of a job that is already aborted at that point is discarded
 without a report.
 
-An abort of an Adagrad job, by software or by the abort rule, stops new reads
-and new row writes and drops the runs held in the ports. Reads already issued
+An abort of an Adagrad job, by software or by the abort rule, stops new reads,
+except as in Errors and aborts, and new row writes, and drops the runs held in
+the ports. Reads already issued
 complete and their data is discarded. Once the first burst of a run's row
 write has been issued, the rest of the row and the momentum write are issued
 and completed too, even after the abort. After an aborted job, each row and
