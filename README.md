@@ -161,7 +161,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Adagrad throughput, the architecture's target (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, 4,000 positions over unique random rows sorted by index, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 86.3% and 87.4% (port 0 and port 1), on a harness built without coverage | `perf_adagrad_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
-| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
+| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis. Macro pins are timed with the typical view at both corners (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,210 of 4,215), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `make ci` below, checked again after two exclusions followed their moved lines and two were added for the table's new words. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
@@ -237,7 +237,11 @@ largest idle consumer at 1.94 mW. The run took 72 minutes beside other builds.
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
 every port, the reset untimed before placement. Figures before placement,
 ideal clock and no wire delay, on the design with scatter-add and the reorder
-buffer's write stage. Synthesis took 4,690 s and timing 1,202 s on an 8-core
+buffer's write stage. The platform's RAM macros (`fakeram` and `fakeregfile`)
+have Liberty views at the typical condition only (0.7 V, 25 C), and the flow
+and `make timing` use that view at the slow and at the fast corner, so every
+path that starts or ends at a macro pin is timed with typical macro arcs at
+both corners (known issues). Synthesis took 4,690 s and timing 1,202 s on an 8-core
 machine at a load average of 7 to 15.
 
 | corner | check | WNS (ps) | TNS (ps) | worst slack (ps) |
@@ -356,6 +360,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Adagrad read counts at 4 KB boundaries | The Adagrad monitor counts a gradient vector split at 4 KB as one read only when its second half follows its first half on the port, and counts a row read split there likewise. Two real reads whose bursts look the same as such a pair (a vector ending just before a 4 KB boundary and the next vector) would be counted as one. No test produces that case. |
 | Index streamer top over 600 lines | After the Adagrad path was split off and the array reads and path selection moved to `mk_index_streamer_read` and `mk_index_streamer_paths`, `mk_index_streamer.sv` holds 619 lines. The error log and events are the next part to move. |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
+| Macro pins timed with typical views | The `fakeram` and `fakeregfile` Liberty files carry only `operating_conditions(tt_1.0_25.0)`, and `syn/config.mk` adds them to the slow and the fast library lists alike, so the setup and hold checks and the clock-to-output delays at every macro pin use typical figures in the slow-corner and in the fast-corner analysis. The worst setup path of `make synth` (+87.1 ps, a fill queue of the hot-row cache to a data macro's address), the 2.0 ps hold misses on flop-to-macro data pins at the fast corner and the hold repair in front of the cache's data macros in its layout all end at such pins. Slow-corner and fast-corner sign-off at macro pins is therefore a missed target. No derate per corner was set, because the platform gives no corner figures for the macros to take it from. The units laid out and routed (`mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine`) hold no macro. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those bits do reset in the netlist. Synthesis merged the reset into their next-state logic so that the flop's own output reaches the last cell twice (for the allocation pointer's top bit, an OA21 whose other input is an OAI21 of the same bit), which gives 0 under reset for either value of the bit but X in a simulation that starts from X. The fetch pointers' bits end in the same OA21 pattern. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
