@@ -527,6 +527,11 @@ The following writes complete with ``pslverr`` and have no effect:
 * ``RING_ENABLE`` from 1 to 0 while ``BUSY`` is 1.
 * ``ABORT_JOB`` when the abort would be held and four aborts are already held.
 
+The ring rules judge a write against ``SQ_HEAD``, ``CQ_TAIL`` and ``BUSY`` as
+they are in the cycle the block takes the transfer, which is its setup cycle
+(``psel`` high, ``penable`` low) unless APB is held while stopped, so a count
+that moves in that cycle is taken at its old value.
+
 A write to ``ABORT_JOB`` or ``ABORT_QUEUE`` holds ``pready`` low until the job
 engine has taken the abort. Table descriptor accesses may add wait states.
 
