@@ -129,6 +129,8 @@ module mk_regs
   logic [32:0] complete_size;
   logic [32:0] submit_posted;
   logic [32:0] complete_unread;
+  logic [32:0] submit_posted_current;
+  logic [32:0] complete_unread_current;
 
   // table ram
   logic access_write;
@@ -179,6 +181,10 @@ module mk_regs
   assign submit_posted = {1'b0, write_value - ring.submit_head};
   assign complete_unread = {1'b0, ring.complete_tail - write_value};
 
+  // counts before the write
+  assign submit_posted_current = {1'b0, submit_tail - ring.submit_head};
+  assign complete_unread_current = {1'b0, ring.complete_tail - complete_head};
+
   // counter behind a count register
   always_comb begin
     count_select = COUNT_BYTES;
@@ -226,7 +232,8 @@ module mk_regs
       end
       REG_SQ_TAIL: begin
         read_value = submit_tail;
-        rule_error = !ring_enable || submit_posted > submit_size;
+        rule_error = !ring_enable || submit_posted > submit_size
+            || submit_posted < submit_posted_current;
       end
       REG_SQ_HEAD: begin
         read_value = ring.submit_head;
@@ -247,7 +254,8 @@ module mk_regs
       end
       REG_CQ_HEAD: begin
         read_value = complete_head;
-        rule_error = !ring_enable || complete_unread > complete_size;
+        rule_error = !ring_enable || complete_unread > complete_size
+            || complete_unread > complete_unread_current;
       end
       REG_CQ_TAIL: begin
         read_value = ring.complete_tail;
