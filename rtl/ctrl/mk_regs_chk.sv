@@ -17,7 +17,12 @@ module mk_regs_chk
     input logic table_enable,
     input logic [2:0] table_word,
     input logic [31:16] table_read_high,
-    input logic [$clog2(ERROR_LOG_DEPTH+1)-1:0] log_count
+    input logic [$clog2(ERROR_LOG_DEPTH+1)-1:0] log_count,
+    input logic ring_enable,
+    input seq_t submit_tail,
+    input seq_t submit_head,
+    input seq_t complete_head,
+    input seq_t complete_tail
 );
 
   // apb
@@ -69,6 +74,34 @@ module mk_regs_chk
   log_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(log_count) <= ERROR_LOG_DEPTH);
 
+  // ring counts move forward only, measured from the head and tail of the write's cycle
+  logic was_running;
+  logic was_enabled;
+  seq_t last_submit_tail;
+  seq_t last_submit_head;
+  seq_t last_complete_head;
+  seq_t last_complete_tail;
+
+  always_ff @(posedge clk) begin
+    was_running <= rst_n;
+    was_enabled <= ring_enable;
+    last_submit_tail <= submit_tail;
+    last_submit_head <= submit_head;
+    last_complete_head <= complete_head;
+    last_complete_tail <= complete_tail;
+  end
+
+  submit_tail_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) was_running && was_enabled
+      && submit_tail != last_submit_tail
+      |-> seq_t'(submit_tail - last_submit_head) >= seq_t'(last_submit_tail - last_submit_head));
+
+  complete_head_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) was_running && was_enabled
+      && complete_head != last_complete_head
+      |-> seq_t'(last_complete_tail - complete_head)
+      <= seq_t'(last_complete_tail - last_complete_head));
+
 endmodule
 
 bind mk_regs mk_regs_chk regs_chk (
@@ -88,5 +121,10 @@ bind mk_regs mk_regs_chk regs_chk (
     .table_enable(table_block.table_enable),
     .table_word(table_block.access_word),
     .table_read_high(table_block.read_word[31:16]),
-    .log_count(log_count)
+    .log_count(log_count),
+    .ring_enable(ring.enable),
+    .submit_tail(ring.submit_tail),
+    .submit_head(ring.submit_head),
+    .complete_head(ring.complete_head),
+    .complete_tail(ring.complete_tail)
 );

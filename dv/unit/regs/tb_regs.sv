@@ -663,19 +663,22 @@ module tb_regs;
     write_register(REG_SQ_TAIL, 32'hFFFF_FFFF, 1'b1);
     write_register(REG_SQ_TAIL, 32'd8);
     if (ring.submit_tail !== 32'd8) $fatal(1, "submit tail");
+    // across the 32-bit wrap, four posted after a new enable
+    write_register(REG_CONTROL, 32'h0);
+    write_register(REG_CONTROL, 32'h1);
     engine_submit_head = 32'hFFFF_FFFC;
     write_register(REG_SQ_TAIL, 32'd4);
     write_register(REG_SQ_TAIL, 32'd5, 1'b1);
     write_register(REG_SQ_TAIL, 32'hFFFF_FFFB, 1'b1);
-    write_register(REG_SQ_TAIL, 32'hFFFF_FFFC);
-    expect_register(REG_SQ_TAIL, 32'hFFFF_FFFC);
+    engine_submit_head = 32'd4;
+    write_register(REG_SQ_TAIL, 32'd4);
+    expect_register(REG_SQ_TAIL, 32'd4);
     // byte strobes on the doorbell
-    engine_submit_head = 32'hFFFF_0100;
-    write_register(REG_SQ_TAIL, 32'hAAAA_0103, 1'b0, 4'b0011);
-    expect_register(REG_SQ_TAIL, 32'hFFFF_0103);
-    engine_submit_head = 32'h0000_0100;
-    write_register(REG_SQ_TAIL, 32'h0000_0000, 1'b0, 4'b1100);
-    expect_register(REG_SQ_TAIL, 32'h0000_0103);
+    write_register(REG_SQ_TAIL, 32'hAAAA_AA0B, 1'b0, 4'b0001);
+    expect_register(REG_SQ_TAIL, 32'h0000_000B);
+    write_register(REG_SQ_TAIL, 32'h0000_00FF, 1'b0, 4'b1110);
+    write_register(REG_SQ_TAIL, 32'h0001_0000, 1'b1, 4'b0100);
+    expect_register(REG_SQ_TAIL, 32'h0000_000B);
     // completion ring of 4 records
     engine_complete_tail = 32'd10;
     write_register(REG_CQ_HEAD, 32'd5, 1'b1);
@@ -695,7 +698,7 @@ module tb_regs;
     write_register(REG_CONTROL, 32'h0);
     expect_register(REG_CONTROL, 32'h0);
     // pointers kept while disabled, zero again on enable
-    expect_register(REG_SQ_TAIL, 32'h0000_0103);
+    expect_register(REG_SQ_TAIL, 32'h0000_000B);
     write_register(REG_CONTROL, 32'h0, 1'b0, 4'b0000);
     write_register(REG_CONTROL, 32'hFFFF_FFFF);
     expect_register(REG_CONTROL, 32'h1);
@@ -708,6 +711,106 @@ module tb_regs;
     expect_register(REG_SQ_TAIL, 32'd3);
     write_register(REG_CONTROL, 32'h0);
     engine_complete_tail = '0;
+  endtask
+
+  // the engine moves its count at the edge that takes the write
+  task automatic write_as_count_moves(input logic [15:0] address, input logic [31:0] data,
+                                      input logic expect_error);
+    fork
+      write_register(address, data, expect_error);
+      begin
+        wait (dut.start);
+        @(posedge clk);
+        if (address == REG_SQ_TAIL) engine_submit_head <= engine_submit_head + 1;
+        else engine_complete_tail <= engine_complete_tail + 1;
+      end
+    join
+  endtask
+
+  task automatic test_ring_counts();
+    write_register(REG_SQ_SIZE, 32'd4);
+    write_register(REG_CQ_SIZE, 32'd2);
+    write_register(REG_CONTROL, 32'h1);
+    // submission ring of 16, four posted and none fetched
+    engine_submit_head = 32'd0;
+    write_register(REG_SQ_TAIL, 32'd4);
+    write_register(REG_SQ_TAIL, 32'd1, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd3, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd0, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd4);
+    expect_register(REG_SQ_TAIL, 32'd4);
+    if (ring.submit_tail !== 32'd4) begin
+      $fatal(1, "submit tail %h after backward writes", ring.submit_tail);
+    end
+    // largest forward value, then back to the head
+    engine_submit_head = 32'd2;
+    write_register(REG_SQ_TAIL, 32'd19, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd18);
+    write_register(REG_SQ_TAIL, 32'd17, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd2, 1'b1);
+    write_register(REG_SQ_TAIL, 32'h0000_0011, 1'b1, 4'b0001);
+    expect_register(REG_SQ_TAIL, 32'd18);
+    // head moving at the edge of the write
+    engine_submit_head = 32'd14;
+    write_as_count_moves(REG_SQ_TAIL, 32'd18, 1'b0);
+    write_as_count_moves(REG_SQ_TAIL, 32'd17, 1'b1);
+    write_as_count_moves(REG_SQ_TAIL, 32'd16, 1'b1);
+    write_as_count_moves(REG_SQ_TAIL, 32'd33, 1'b0);
+    if (engine_submit_head !== 32'd18) $fatal(1, "engine head %h", engine_submit_head);
+    expect_register(REG_SQ_TAIL, 32'd33);
+    // completion ring of 4, all four consumed and four records behind the tail
+    engine_complete_tail = 32'd4;
+    write_register(REG_CQ_HEAD, 32'd4);
+    write_register(REG_CQ_HEAD, 32'd1, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd3, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd0, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd4);
+    expect_register(REG_CQ_HEAD, 32'd4);
+    if (ring.complete_head !== 32'd4) begin
+      $fatal(1, "complete head %h after backward writes", ring.complete_head);
+    end
+    // largest forward value is the tail
+    engine_complete_tail = 32'd6;
+    write_register(REG_CQ_HEAD, 32'd7, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd5);
+    write_register(REG_CQ_HEAD, 32'd4, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd6);
+    write_register(REG_CQ_HEAD, 32'd5, 1'b1);
+    expect_register(REG_CQ_HEAD, 32'd6);
+    // across the 32-bit wrap
+    engine_complete_tail = 32'hFFFF_FFFE;
+    write_register(REG_CQ_HEAD, 32'hFFFF_FFFE);
+    engine_complete_tail = 32'd2;
+    write_register(REG_CQ_HEAD, 32'hFFFF_FFFD, 1'b1);
+    write_register(REG_CQ_HEAD, 32'hFFFF_FFFF);
+    write_register(REG_CQ_HEAD, 32'hFFFF_FFFE, 1'b1);
+    write_register(REG_CQ_HEAD, 32'h0);
+    write_register(REG_CQ_HEAD, 32'hFFFF_FFFF, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd3, 1'b1);
+    write_register(REG_CQ_HEAD, 32'd2);
+    expect_register(REG_CQ_HEAD, 32'd2);
+    // tail moving at the edge of the write
+    write_as_count_moves(REG_CQ_HEAD, 32'd2, 1'b0);
+    write_as_count_moves(REG_CQ_HEAD, 32'd1, 1'b1);
+    write_as_count_moves(REG_CQ_HEAD, 32'd4, 1'b0);
+    write_as_count_moves(REG_CQ_HEAD, 32'd3, 1'b1);
+    if (engine_complete_tail !== 32'd6) $fatal(1, "engine tail %h", engine_complete_tail);
+    expect_register(REG_CQ_HEAD, 32'd4);
+    // submission counts across the wrap, twelve posted after a new enable
+    write_register(REG_CONTROL, 32'h0);
+    write_register(REG_CONTROL, 32'h1);
+    engine_submit_head   = 32'hFFFF_FFF4;
+    engine_complete_tail = '0;
+    write_register(REG_SQ_TAIL, 32'hFFFF_FFFF, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd5, 1'b1);
+    write_register(REG_SQ_TAIL, 32'd4);
+    write_register(REG_SQ_TAIL, 32'd3, 1'b1);
+    write_register(REG_SQ_TAIL, 32'hFFFF_FFF4, 1'b1);
+    expect_register(REG_SQ_TAIL, 32'd4);
+    engine_submit_head = 32'd4;
+    write_register(REG_SQ_TAIL, 32'd4);
+    write_register(REG_CONTROL, 32'h0);
+    engine_submit_head = '0;
   endtask
 
   task automatic test_aborts();
@@ -1248,6 +1351,7 @@ module tb_regs;
     test_read_only();
     test_status();
     test_ring_registers();
+    test_ring_counts();
     test_aborts();
     test_interrupts();
     test_cache_and_power();
