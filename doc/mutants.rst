@@ -146,7 +146,8 @@ operator change: M09 and M56 into ``mk_job_engine_completion``, M17 into
 ``mk_fp_normalize``, M62 into ``mk_index_streamer_range``, and M01 to M04, M09,
 M12, M22, M51, M56 and M64 to M66 to new line numbers. With the Adagrad RTL,
 M03, M04, M08, M21, M26, M27, M51, M57, M58, M61, M62, M65, M66, M70 and M71
-followed their unchanged lines to new numbers. Two rows left the table because their logic was
+followed their unchanged lines to new numbers. M14 and M59 did the same in ``mk_regs``
+when it began to refuse ring counts written back. Two rows left the table because their logic was
 removed, M60 with the empty-bag queue of the reduction datapath and M63 with
 the single-index valid of the staged group.
 
