@@ -189,7 +189,7 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
     }
   }
 
-  arready = rng_.chance(knobs.ready_percent);
+  arready = rng_.chance(knobs.ready_percent) && !hold_address;
   rvalid_new_ = false;
   if (rvalid && !r_fire) return;
   rvalid = false;
@@ -198,7 +198,7 @@ void ReadSubordinate::clock(const AddressChannel& ar, bool rready, uint64_t cycl
 }
 
 void ReadSubordinate::choose_beat(uint64_t cycle) {
-  if (!rng_.chance(knobs.valid_percent)) return;
+  if (!rng_.chance(knobs.valid_percent) || hold_data) return;
 
   // stay on the current burst unless interleaving picks another ready one
   int id = -1;
@@ -360,7 +360,7 @@ void WriteSubordinate::clock(const AddressChannel& aw, bool wvalid, const WriteB
     holding_b_ = false;
   }
 
-  awready = rng_.chance(knobs.ready_percent);
+  awready = rng_.chance(knobs.ready_percent) && !hold_address;
   wready = rng_.chance(knobs.ready_percent);
   if (bvalid && !b_fire) return;
   bvalid = false;

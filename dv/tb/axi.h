@@ -141,6 +141,13 @@ class ReadSubordinate {
   std::vector<DelayRange> delays;
   bool snapshot_at_request = false;
 
+  // arready stays low while set
+  bool hold_address = false;
+  // no new R beat is presented while set, and a beat already presented stays
+  bool hold_data = false;
+  // arvalid was high without arready at the last edge
+  bool address_waiting() const { return last_ar_stalled_; }
+
   // rready may drop with rvalid high only once CACHE_ENABLE has been set since reset, and then for a bounded run
   bool rready_holds_allowed = false;
   uint64_t hold_limit = 2048;
@@ -214,6 +221,10 @@ class WriteSubordinate {
   void clock(const AddressChannel& aw, bool wvalid, const WriteBeat& w, bool bready, uint64_t cycle);
   void reset();
   size_t outstanding() const { return open_.size() + responses_outstanding_; }
+  // awvalid was high without awready at the last edge
+  bool address_waiting() const { return last_aw_stalled_; }
+  // awready stays low while set, and write data is still taken ahead of its address
+  bool hold_address = false;
 
   std::function<void(const AddressChannel&, uint64_t cycle)> on_address;
   // called once every beat of a burst is in, before memory is updated

@@ -321,14 +321,13 @@ void test_spec_ring_rules(Env& env) {
   expect_read(env, reg::kCqTail, 6, "CQ_TAIL after six jobs");
   env.h.run_until([&] { return env.read(reg::kCqHead) == 6; }, 2000, "CQ_HEAD to reach the last record");
 
-  // CQ_HEAD may go back as far as a full ring, and SQ_TAIL may repeat SQ_HEAD
+  // CQ_HEAD never goes back, even within a full ring, and SQ_TAIL and CQ_HEAD may repeat their values
   expect_refused(env, reg::kCqHead, 1, "CQ_HEAD five records below CQ_TAIL in a ring of four");
   expect_refused(env, reg::kCqHead, 7, "CQ_HEAD above CQ_TAIL");
   expect_refused(env, reg::kSqTail, 11, "SQ_TAIL five beyond SQ_HEAD");
   expect_refused(env, reg::kSqTail, 5, "SQ_TAIL below SQ_HEAD");
   env.auto_consume = false;
-  env.set_cq_head(2);
-  expect_read(env, reg::kCqHead, 2, "CQ_HEAD written four records below CQ_TAIL");
+  expect_refused(env, reg::kCqHead, 2, "CQ_HEAD back from 6 to 2, four records below CQ_TAIL");
   env.set_cq_head(6);
   env.auto_consume = true;
   env.write(reg::kSqTail, 6);
