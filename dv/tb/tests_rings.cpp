@@ -13,12 +13,12 @@ namespace tb {
 
 namespace {
 
-// values a count register took, each with the cycle of the write that set it
+// count register values by write cycle
 class CountHistory {
  public:
   void set(uint64_t cycle, uint32_t value) { values_.push_back({cycle, value}); }
 
-  // the value seen by a request made in this cycle, which is later than the write's own
+  // a request in a later cycle than the write sees its value
   uint32_t at(uint64_t cycle) const {
     uint32_t value = 0;
     for (const auto& [written, held] : values_)
@@ -31,10 +31,8 @@ class CountHistory {
   std::vector<std::pair<uint64_t, uint32_t>> values_;
 };
 
-// Descriptor reads and completion record offers at the control manager, each checked against the
-// SQ_TAIL or CQ_HEAD that the block held when it was made. Doorbells and CQ_HEAD writes go through
-// here, so that a backward write the block takes is followed as well. Problems are collected rather
-// than raised at once, so that a failing run reports what the block did after the first one.
+// Descriptor reads and record offers, checked against the SQ_TAIL or CQ_HEAD held when each was made.
+// Problems are collected rather than raised, so that a failing run also reports what the block did next.
 class RingWatch {
  public:
   explicit RingWatch(Env& env) : env_(env) {
@@ -57,9 +55,9 @@ class RingWatch {
 
   uint32_t descriptor_reads = 0;
   uint32_t records_offered = 0;
-  // first cycle of awvalid for each record, by record count
+  // awvalid cycle of each record
   std::vector<uint64_t> offer_cycles;
-  // arready is held from the edge that accepts this many descriptor reads
+  // arready held once this many descriptor reads are accepted
   uint32_t hold_after_reads = UINT32_MAX;
 
   void problem(const std::string& text) {
@@ -80,14 +78,14 @@ class RingWatch {
     tail_.set(env_.h.cycle - 1, env_.posted());
   }
 
-  // CQ_HEAD written once CQ_TAIL counts the record, which may be a few cycles after its write response
+  // CQ_TAIL may count a record a few cycles after its write response
   void consume(uint32_t value) {
     env_.h.run_until([&] { return env_.read(reg::kCqTail) >= value; }, 2000, "CQ_TAIL to count the records");
     env_.set_cq_head(value);
     head_.set(env_.h.cycle - 1, value);
   }
 
-  // a write that moves SQ_TAIL or CQ_HEAD back must be refused and leave the register unchanged
+  // backward write, refused and without effect
   ApbResult write_back(uint32_t address, uint32_t value) {
     const bool tail = address == reg::kSqTail;
     const char* name = tail ? "SQ_TAIL" : "CQ_HEAD";
@@ -105,7 +103,7 @@ class RingWatch {
     return result;
   }
 
-  // a write of the value held is accepted
+  // write of the value held, accepted
   void write_same(uint32_t address) {
     const bool tail = address == reg::kSqTail;
     const uint32_t held = (tail ? tail_ : head_).last();
@@ -116,7 +114,7 @@ class RingWatch {
                      result.error, now));
   }
 
-  // runs a stretch of the test, and a failure inside it joins the problems found before it
+  // stretch whose failure joins the problems
   std::string collect(const std::function<void()>& stretch) {
     try {
       stretch();
@@ -191,7 +189,7 @@ class DescriptorHold {
     }
   }
 
-  // the read or reads of this batch are where the case needs them, and none is fetched
+  // reads held where the case needs them, none fetched
   void check(uint32_t sq_head) {
     ReadSubordinate& control = env_.h.control_read;
     const uint32_t reads = watch_.descriptor_reads - base_;
@@ -265,7 +263,7 @@ void tail_back(Env& env, bool in_flight) {
   run_and_check(env);
   if (traffic.bursts() != jobs) fail(format("%zu row bursts for %u jobs of one row each", traffic.bursts(), jobs));
 
-  // back to exactly SQ_HEAD while the next batch is held, and then the value held
+  // back to exactly SQ_HEAD, then the value held
   for (uint32_t job = 0; job < jobs; job++) env.post(env.build_job(spec_for(table, {{5 * job + 3}})));
   hold.start();
   watch.ring();
@@ -332,9 +330,9 @@ void test_ring_head_back_held(Env& env) {
   run_and_check(env);
 }
 
-// One run of the race without stalls: CQ_HEAD is written back from 4 to `value`, the write completing
-// `landing` cycles after the doorbell of records 4 to 7, or no write is made when `landing` is 0.
-// Returns the problems, and the offers of those records and the write's cycle relative to the doorbell.
+// One run without stalls, in which CQ_HEAD is written back from 4 to `value` and the write completes
+// `landing` cycles after the doorbell of records 4 to 7 (no write for 0). The offers and the write's
+// cycle are returned relative to the doorbell.
 std::string head_back_race(Env& env, uint64_t landing, uint32_t value, std::vector<uint64_t>& offers,
                            uint64_t& written) {
   const uint32_t ring = 4;
@@ -381,8 +379,8 @@ void test_ring_head_back_race(Env& env) {
   if (offers.size() != 4) fail(format("%zu records offered after the doorbell, expected 4", offers.size()));
   const std::vector<uint64_t> reference_offers = offers;
 
-  // Around the offer of record k (5 to 7), CQ_HEAD goes back to k - 4, the lowest value that the
-  // old rule accepted there, which leaves record k no room.
+  // Around the offer of record k (5 to 7), CQ_HEAD goes back to k - 4, the lowest value within one
+  // ring of CQ_TAIL there, so that record k would have no room.
   std::string problems;
   std::string swept;
   for (uint32_t k = 5; k <= 7; k++) {
