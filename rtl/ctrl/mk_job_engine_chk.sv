@@ -44,7 +44,18 @@ module mk_job_engine_chk
     input seq_t retire_seq,
     input seq_t check_seq,
     input seq_t head_seq,
-    input seq_t fetch_seq
+    input seq_t fetch_seq,
+
+    // rings
+    input logic ring_enable,
+    input logic enable_q,
+    input logic ring_busy,
+    input address_t submit_base,
+    input logic [4:0] submit_log2_size,
+    input seq_t submit_tail,
+    input logic [4:0] complete_log2_size,
+    input seq_t complete_head,
+    input seq_t complete_tail
 );
 
   // axi channels
@@ -183,6 +194,45 @@ module mk_job_engine_chk
       <= fetch_seq - retire_seq && head_seq - retire_seq <= fetch_seq - retire_seq
       && fetch_seq - retire_seq <= 32'd8);
 
+  // ring counts
+  logic ring_settled;
+  seq_t reads_requested;
+  seq_t posted_count;
+  logic [32:0] submit_size;
+  logic [15:0] submit_mask;
+  logic [32:0] complete_size;
+
+  assign ring_settled = ring_enable && enable_q;
+  assign reads_requested = fetch_seq - head_seq;
+  assign posted_count = submit_tail - head_seq;
+  assign submit_size = 33'(1) << submit_log2_size;
+  assign submit_mask = 16'(submit_size - 33'd1);
+  assign complete_size = 33'(1) << complete_log2_size;
+
+  // the ring counts restart from zero, so nothing may be in flight across the rise
+  ring_enabled_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_enable && !enable_q |-> !ring_busy);
+
+  // submission ring
+  reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_requested == 32'(reads_outstanding));
+
+  reads_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_requested <= posted_count);
+
+  head_behind_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_settled
+      |-> {1'b0, posted_count} <= submit_size);
+
+  read_address_of_count :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr == submit_base
+      + address_t'({(fetch_seq[15:0] - 16'd1) & submit_mask, 6'b0}));
+
+  // completion ring
+  completion_ring_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_settled
+      |-> {1'b0, complete_tail - complete_head} <= complete_size);
+
 endmodule
 
 bind mk_job_engine mk_job_engine_chk #(
@@ -221,5 +271,14 @@ bind mk_job_engine mk_job_engine_chk #(
     .retire_seq(retire_seq),
     .check_seq(check_seq),
     .head_seq(head_seq),
-    .fetch_seq(fetch_seq)
+    .fetch_seq(fetch_seq),
+    .ring_enable(ring.enable),
+    .enable_q(enable_q),
+    .ring_busy(ring.busy),
+    .submit_base(ring.submit_base),
+    .submit_log2_size(ring.submit_log2_size),
+    .submit_tail(ring.submit_tail),
+    .complete_log2_size(ring.complete_log2_size),
+    .complete_head(ring.complete_head),
+    .complete_tail(complete_tail)
 );

@@ -875,10 +875,17 @@ module tb_job_engine;
   // completion consumer and log monitor
 
   initial begin
+    logic enabled_before;
     ring.complete_head = '0;
+    enabled_before = 1'b0;
     forever begin
       @(negedge clk);
-      if (!rst_n || consumer_stop) continue;
+      // CQ_HEAD write rules: only while enabled, forward and up to CQ_TAIL. The old CQ_TAIL
+      // still shows in the cycle the ring is enabled, so that cycle is skipped.
+      if (!rst_n || consumer_stop || !ring.enable || !enabled_before) begin
+        enabled_before = rst_n && ring.enable;
+        continue;
+      end
       if (ring.complete_head != ring.complete_tail && $urandom_range(consumer_lag_max) == 0) begin
         ring.complete_head = ring.complete_head +
             32'($urandom_range(int'(ring.complete_tail - ring.complete_head), 1));
