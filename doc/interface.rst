@@ -308,8 +308,10 @@ the completion ring size. Its outputs are then all written and acknowledged,
 its record is queued and its slot is freed. Jobs can commit out of sequence
 order, but records are written in sequence order. An invalid descriptor, a job
 of zero bags and a descriptor skipped by an abort commit when they leave the
-descriptor check. The block fetches at most two descriptors beyond the jobs in
-its slots.
+descriptor check, whether or not the completion ring has room, and their records
+then wait for room in sequence order. The block fetches at most two descriptors
+beyond the jobs in its slots and the records that wait for room, and at most
+eight beyond the last record whose write it has requested.
 
 Register map
 ------------
@@ -567,7 +569,9 @@ Interrupt causes
      - A way mask change completes.
 
 A cause is set no earlier than the cycle in which ``CQ_TAIL`` or the entry
-count of ``LOG_STATUS`` includes the record or entry that it announces.
+count of ``LOG_STATUS`` includes the record or entry that it announces. A record
+that ``CQ_TAIL`` never counts, because its write or the write of a record ahead
+of it failed, sets neither ``COMPLETION`` nor ``JOB_ERROR``.
 
 Table descriptors
 -----------------
@@ -849,13 +853,14 @@ The queue halts two cycles after the failing response arrives. A halted queue
 requests no descriptor read and no completion record write. Those requested
 before the halt (at most two descriptor reads and four record writes) are still
 issued, also while they wait for ready. Jobs in the slots run to their end and
-are dropped without records. Records already acknowledged stay counted in
-``CQ_TAIL``, and so does a record whose write was requested before the halt and
-is answered without error after it. Records are counted in sequence order, so
-no record behind one whose write failed is counted. Software recovers by
-waiting for ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring
-again. Until ``RING_ENABLE`` is cleared, descriptors posted but not fetched
-keep the job engine's clock running and a Q-Channel request is denied.
+are dropped without records. A job that the halt drops counts as committed, so
+an abort that finds it dropped is ignored. Records already acknowledged stay
+counted in ``CQ_TAIL``, and so does a record whose write was requested before
+the halt and is answered without error after it. Records are counted in
+sequence order, so no record behind one whose write failed is counted. Software
+recovers by waiting for ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling
+the ring again. Until ``RING_ENABLE`` is cleared, descriptors posted but not
+fetched keep the job engine's clock running and a Q-Channel request is denied.
 
 When several causes end one job in the same cycle, the status is the first
 of INDEX_ERROR, READ_ERROR, OFFSET_ERROR, ARRAY_ERROR and ABORTED. Otherwise
