@@ -45,12 +45,13 @@ export ADDER_MAP_FILE :=
 # same cycle, and every larger array sits behind the RAM wrappers
 export SYNTH_MEMORY_MAX_BITS = 10240
 
-# macro views, one corner only
+# The fakeram and fakeregfile libraries carry only the typical condition (tt, 0.7 V, 25 C) and
+# are read at both corners, so macro pins are timed with the typical view at WC and at BC.
 export ADDITIONAL_LEFS = $(foreach macro,$(MK_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MK_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# sign-off at the slow corner, hold checked at the fast corner
+# synthesis maps with the slow library, and setup and hold are signed off at both corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

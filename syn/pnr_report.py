@@ -7,7 +7,6 @@ import re
 import sys
 
 CHECKS = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))
-SIGNOFF = (("WC", "setup"), ("BC", "hold"))
 ELAPSED = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: ([0-9]+)KB")
 
 
@@ -68,7 +67,7 @@ def failures(row):
     found = []
     if row["drc"] is not None and row["drc"] != 0:
         found.append(f"{row['drc']} DRC violations")
-    for corner, check in SIGNOFF:
+    for corner, check in CHECKS:
         slack = row[(corner, check)]
         if slack is not None and slack < 0:
             found.append(f"{check} slack {slack:.1f} ps at {corner}")
@@ -106,7 +105,7 @@ def main():
               for column in range(len(header))]
     for line in [header] + rows:
         print("  ".join(str(cell).rjust(width) for cell, width in zip(line, widths)))
-    print("slack in ps, setup signed off at WC and hold at BC")
+    print("slack in ps, a negative setup or hold slack at WC or BC fails the unit")
     return 1 if failed else 0
 
 
