@@ -319,17 +319,23 @@ routing:
 |---|---|---|---|---|---|---|---|---|
 | `mk_fp_fma` (one lane) | +610.1 | +10.2 | +1,259.3 | +17.7 | 0 | 9,510 | 1,077 | 61 min |
 | `mk_fp_dequant` (one lane) | +783.4 | +10.0 | +1,328.3 | +22.8 | 0 | 5,699 | 604 | 26 min |
-| `mk_ctl_axi` | +652.3 | +20.3 | +839.2 | +22.1 | 0 | 12,019 | 1,378 | 46 min |
-| `mk_job_engine` | +347.7 | +96.2 | +736.6 | +45.8 | 0 | 50,602 | 6,061 | 162 min |
+| `mk_ctl_axi` | +530.6 | +21.0 | +804.9 | +22.8 | 0 | 11,885 | 1,371 | 21 min |
+| `mk_job_engine` | +216.8 | +62.8 | +707.0 | +27.2 | 0 | 56,255 | 6,815 | 78 min |
 
-The run times were measured with four cores on a machine with a load average
-of 8 to 27. The job engine's detailed routing took 109 minutes and 13.2 GB.
-`make gate` passed on all four routed netlists: the `fp_fma` testbench
-(284,138 vectors), the dequantize part of the `fp_misc` testbench (163,840
-vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
-`job_engine` testbench (958 job error pulses, 81 scatter-add jobs) ran on the
-netlists, and each left a reset from X with every control output known (19
-outputs of the job engine).
+`make pnr` fails a unit on a negative setup or hold slack at either corner, a
+router DRC violation or a missing figure. The run time is the sum of the flow's
+steps. `mk_ctl_axi` and `mk_job_engine` were laid out again from the RTL of
+this release, the job engine with four cores and the control manager with
+three, side by side and beside other builds on the 8-core machine. The job
+engine's detailed routing took 51 minutes and 14.8 GB. `mk_fp_fma` and
+`mk_fp_dequant` keep their earlier layouts, measured with four cores at a load
+average of 8 to 27, because their RTL files have not changed since. `make gate`
+passed on all four routed netlists: the `fp_fma` testbench (284,138 vectors),
+the dequantize part of the `fp_misc` testbench (163,840 vectors), the `ctl_axi`
+testbench (2,349 reads and 1,991 writes) and the `job_engine` testbench (943
+job error pulses, 109 scatter-add and Adagrad jobs, 6 of them Adagrad) ran on
+the netlists, and each left a reset from X with every control output known (16
+outputs of the control manager, 19 of the job engine).
 
 A clean-clone `.ci/run` with an empty home folder took 1,823 s on the 8-core
 machine with nothing else running. Lint ended at 115 s, the models at 142 s
@@ -368,7 +374,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
+| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above were measured before these changes and were not repeated. `mk_ctl_axi` and `mk_job_engine` were laid out again after them (layout table), so the control manager's address path from `mc_awready` to the output writer is timed only in the control manager's own layout, against the port delays of `syn/constraint.sdc`. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | `make ci` time | The last clean-clone `.ci/run` took 1,267 s with 422 entries, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met with a margin that depends on the load of the machine. M50's copy still builds the whole top-level harness without coverage, because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the entries new to the `make ci` run of 1,593 s were added to `dv/times.txt` from it. |
