@@ -1114,6 +1114,17 @@ otherwise it runs with the ``short`` profile and clock gating on.
        descriptors are posted to a halted queue until ``RING_ENABLE`` is
        cleared.
      -
+   * - ``ring_tail_back_*`` and ``ring_head_back_*``
+       (``dv/tb/tests_rings.txt``)
+     - ``SQ_TAIL`` written back below a descriptor whose read waits for
+       ``arready`` or whose data is held back, and below it to exactly
+       ``SQ_HEAD``, and ``CQ_HEAD`` written back while four records wait for
+       ``awready``, or swept across the cycles before a record's address is
+       offered. Every backward write must be refused with its value kept,
+       every descriptor read and record offer is checked against the
+       ``SQ_TAIL`` or ``CQ_HEAD`` in force when it is made, and a write of the
+       value held must be accepted.
+     -
    * - ``hunt_*``, ``beat_stress_abort_output`` and
        ``beat_stress_abort_slice`` (``dv/tb/tests_hunt.txt``)
      - Combinations no other test makes: gather and scatter-add jobs in one
