@@ -1148,7 +1148,7 @@ void test_ring_complete_halt_full(Env& env) {
 
 // A descriptor read fails while records let out by a CQ_HEAD write wait for their answers. Those
 // records were issued before the halt, so they are counted once answered, and a CQ_HEAD write that
-// then gives room to the waiting jobs lets no record out.
+// then gives room to the waiting jobs lets no record out. Aborts of the jobs the halt drops complete.
 
 void test_ring_complete_halt_fetch(Env& env) {
   const char* name = "ring_complete_halt_fetch";
@@ -1196,6 +1196,18 @@ void test_ring_complete_halt_fetch(Env& env) {
     if (!busy(env)) fail(format("%s: BUSY low with records waiting for their answers", name));
     if (!env.h.apb_write(reg::kControl, 0).error)
       fail(format("%s: RING_ENABLE cleared with records waiting for their answers on a halted queue", name));
+
+    // The outcome of an abort of a job that the halt drops is open, so it is printed. The abort is
+    // never rejected and lets no record out.
+    std::string outcomes;
+    for (const uint32_t seq : {4u, 6u, 8u}) {
+      const AbortResult result = env.abort_job(seq);
+      if (result.outcome == reg::kAbortRejected || result.outcome == reg::kAbortHeld)
+        fail(format("%s: ABORT_JOB %u, fetched, on a halted queue: outcome %u", name, seq, result.outcome));
+      outcomes += format(" %u:%u", seq, result.outcome);
+    }
+    printf("%s: round %u: aborts of fetched jobs on the halted queue (seq:outcome):%s\n", name, round,
+           outcomes.c_str());
     watch.gate_answers(true);
     env.h.run_until([&] { return watch.answered() == watch.writes.size() && !watch.offering(); }, 20000,
                     "the records' answers");
