@@ -26,6 +26,10 @@ struct RecordWrite {
 
 enum class JobKind { kGather, kEmpty, kInvalid };
 
+// record writes in flight at most, and the halt's delay after a failing answer
+constexpr uint32_t kRecordsInFlight = 4;
+constexpr uint64_t kHaltDelay = 2;
+
 // Record writes and the completion ring registers. The watch keeps its own view of CQ_HEAD, checks
 // each record write against it, and gates the control manager's write channels, so that a register
 // write can be placed on a chosen cycle of a record's life.
@@ -75,8 +79,6 @@ class RingWatch {
   uint32_t tail_seen = 0;
   // first error answer, or UINT64_MAX
   uint64_t error_cycle = UINT64_MAX;
-  // offers after the error answer, with their delay
-  std::vector<std::pair<uint32_t, uint64_t>> late_offers;
   // record event cycles
   std::set<uint64_t> offer_cycles, accept_cycles, answer_cycles;
 
@@ -89,7 +91,6 @@ class RingWatch {
     tail_seen = 0;
     heads_ = {{0, 0}};
     error_cycle = UINT64_MAX;
-    late_offers.clear();
     offering_ = false;
   }
 
@@ -122,6 +123,31 @@ class RingWatch {
     }
     return count;
   }
+  // first cycle from which record k has room, UINT64_MAX if never
+  uint64_t room_from(uint32_t k) const {
+    for (const auto& [at, value] : heads_)
+      if (k - value < size()) return at;
+    return UINT64_MAX;
+  }
+
+  // Earliest cycle in which the block may request each record: it needs room, at most three other
+  // record writes in flight and the record ahead of it requested. A record's job is taken as
+  // finished, so the bound can only be early.
+  std::vector<uint64_t> request_bounds(uint32_t count) const {
+    std::vector<uint64_t> bounds(count, UINT64_MAX);
+    uint64_t previous = 0;
+    for (uint32_t k = 0; k < count; k++) {
+      uint64_t bound = std::max(previous, room_from(k));
+      if (k >= kRecordsInFlight) {
+        const uint32_t freed = k - kRecordsInFlight;
+        const bool answered = freed < writes.size() && writes[freed].answered;
+        bound = std::max(bound, answered ? writes[freed].answer_cycle : UINT64_MAX);
+      }
+      bounds[k] = previous = bound;
+    }
+    return bounds;
+  }
+
   uint32_t answered() const {
     uint32_t count = 0;
     for (const RecordWrite& w : writes) count += w.answered;
@@ -299,8 +325,6 @@ class RingWatch {
                (unsigned long long)aw.address);
       offer_start_ = env_.h.cycle - 1;
       offer_cycles.insert(offer_start_);
-      if (offer_start_ > error_cycle)
-        late_offers.push_back({static_cast<uint32_t>(writes.size() - (fired_ ? 1 : 0)), offer_start_ - error_cycle});
     }
     offering_ = offered && !fired_;
     fired_ = false;
@@ -566,8 +590,9 @@ void test_ring_complete_head_sweep(Env& env) {
 
 // A full completion ring with every job slot held by a job that waits for room, two descriptors
 // fetched beyond them and more posted. Software aborts each kind of job, aborts the queue, or aborts
-// the oldest waiting job a few cycles after a CQ_HEAD write has given it room. CQ_HEAD writes then let
-// the records out one or several at a time.
+// the oldest waiting job a few cycles after a CQ_HEAD write has given it room. An invalid or empty
+// descriptor and one skipped by a held abort commit as they leave the descriptor check, whatever the
+// room, so their aborts are ignored. CQ_HEAD writes then let the records out one or several at a time.
 
 void test_ring_complete_full_aborts(Env& env) {
   const char* name = "ring_complete_full_aborts";
@@ -590,7 +615,7 @@ void test_ring_complete_full_aborts(Env& env) {
   };
 
   const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 12));
-  uint32_t race_taken = 0, race_ignored = 0;
+  uint32_t race_taken = 0, race_ignored = 0, checked_committed = 0, checked_open = 0;
   for (uint32_t round = 0; round < rounds; round++) {
     const uint32_t mode = round % 3;
     const uint32_t first = env.posted();
@@ -640,6 +665,13 @@ void test_ring_complete_full_aborts(Env& env) {
       unread.insert(env.sq_base() + 64ull * (seq % env.sq_size()));
       env.forbid_reads(d.offset_base, (d.bags + 1ull) * d.index_bytes());
     };
+    // The gather jobs read after the full ring hold the four slots, so the fifth waits for one.
+    auto behind_waiting_gather = [&](uint32_t seq, uint32_t now) {
+      uint32_t gathers = 0;
+      for (uint32_t s = first + size; s < seq && s < now; s++)
+        if (kinds[s - first] == JobKind::kGather && !settled(s) && ++gathers > 4) return true;
+      return false;
+    };
     if (mode == 0) {
       // SQ_HEAD and the held count are read before each abort, because a held abort of the next
       // descriptor may be applied at once
@@ -647,6 +679,8 @@ void test_ring_complete_full_aborts(Env& env) {
                                        first + size + static_cast<uint32_t>(rng.range(0, 3)),
                                        first + size + static_cast<uint32_t>(rng.range(0, beyond - 1)),
                                        first + jobs + 3};
+      for (uint32_t seq = first + size; seq < sq_head; seq++)
+        if (kinds[seq - first] != JobKind::kGather) targets.push_back(seq);
       for (uint32_t seq = sq_head; seq < first + jobs; seq++)
         if (rng.chance(70)) targets.push_back(seq);
       for (uint32_t seq : targets) {
@@ -655,9 +689,16 @@ void test_ring_complete_full_aborts(Env& env) {
         uint32_t expected = reg::kAbortIgnored;
         if (seq >= first + size && seq < now) expected = reg::kAbortTaken;
         if (seq >= now && seq < first + jobs) expected = held < 4 ? reg::kAbortHeld : reg::kAbortRejected;
-        // An invalid, empty or skipped job that has left the check may count as committed without
-        // room, so its abort may also be ignored.
-        const bool open = expected == reg::kAbortTaken && (settled(seq) || kinds[seq - first] != JobKind::kGather);
+
+        // An invalid, empty or skipped descriptor commits as it leaves the check, room or not, so its
+        // abort is ignored. Behind a gather job that waits for a slot it may still wait for its check,
+        // where its abort is taken, so there either outcome is allowed.
+        bool open = false;
+        if (expected == reg::kAbortTaken && (settled(seq) || kinds[seq - first] != JobKind::kGather)) {
+          if (behind_waiting_gather(seq, now)) open = true;
+          else expected = reg::kAbortIgnored;
+          (open ? checked_open : checked_committed)++;
+        }
         const AbortResult result = env.abort_job(seq);
         if (result.outcome != expected && !(open && result.outcome == reg::kAbortIgnored))
           fail(format("%s: ABORT_JOB %u (ring full from %u, SQ_HEAD %u, %u held): outcome %u, expected %u", name, seq,
@@ -680,6 +721,10 @@ void test_ring_complete_full_aborts(Env& env) {
       watch.write_head(watch.tail_seen, "room for the waiting jobs");
       env.h.run(gap);
       const AbortResult result = env.abort_job(victim);
+      if (kinds[victim - first] != JobKind::kGather && result.outcome != reg::kAbortIgnored)
+        fail(format("%s: ABORT_JOB %u of an %s job that left the check behind a full ring: outcome %u, expected "
+                    "ignored", name, victim, kinds[victim - first] == JobKind::kEmpty ? "empty" : "invalid",
+                    result.outcome));
       if (result.outcome == reg::kAbortTaken) {
         aborted[victim] = descriptors[victim - first].tag;
         race_taken++;
@@ -709,15 +754,20 @@ void test_ring_complete_full_aborts(Env& env) {
     unread.clear();
   }
   printf("%s: abort after room given: %u taken, %u ignored\n", name, race_taken, race_ignored);
+  printf("%s: aborts of fetched invalid, empty or skipped descriptors: %u past the check, %u behind a gather job "
+         "waiting for a slot\n", name, checked_committed, checked_open);
+  if (!checked_committed)
+    fail(format("%s: no abort of an invalid, empty or skipped descriptor past the check (scenario not reached)", name));
   env.h.control_read.on_request = read_hook;
 }
 
 // An abort held for the next descriptor while a full completion ring has stopped fetching may be
 // applied at once, SQ_HEAD passing the descriptor without reading it, and a queue abort does the same
 // for every descriptor posted. The skipped jobs' records wait for room and come out ABORTED with tag 0
-// in sequence order, and the descriptors are never read. Whether such a job has committed while its
-// record waits is open, so a second ABORT_JOB of it may be taken, held or ignored, and the outcome is
-// printed.
+// in sequence order, and the descriptors are never read. A skipped descriptor commits as it leaves
+// the descriptor check, room or not, so a second ABORT_JOB of one that SQ_HEAD has passed is ignored.
+// One that SQ_HEAD has not reached is posted and not fetched, so its abort is held, or ignored if
+// SQ_HEAD passes it in the meantime.
 
 void abort_skipped(Env& env, const char* name, bool queue) {
   env.h.set_knobs(knobs_for(env.h.options.get("latency", "short")));
@@ -766,15 +816,14 @@ void abort_skipped(Env& env, const char* name, bool queue) {
     const uint32_t status = env.read(reg::kAbortStatus);
     printf("%s: round %u: SQ_HEAD %u before the aborts, %u after, ABORT_STATUS 0x%02x\n", name, round, sq_head, now,
            status);
-    std::string outcomes;
     for (uint32_t seq : skipped) {
+      const bool passed = now - first > seq - first;
       const AbortResult again = env.abort_job(seq);
-      if (again.outcome == reg::kAbortRejected || (again.outcome == reg::kAbortHeld && now - first > seq - first))
-        fail(format("%s: second ABORT_JOB %u: outcome %u with SQ_HEAD %u and its record waiting for room", name, seq,
-                    again.outcome, now));
-      outcomes += format(" %u:%u", seq, again.outcome);
+      const bool allowed = again.outcome == reg::kAbortIgnored || (!passed && again.outcome == reg::kAbortHeld);
+      if (!allowed)
+        fail(format("%s: second ABORT_JOB %u: outcome %u with SQ_HEAD %u, expected %s", name, seq, again.outcome, now,
+                    passed ? "ignored, since the skipped job has committed" : "held or ignored"));
     }
-    printf("%s: second aborts of skipped jobs whose records wait for room (seq:outcome):%s\n", name, outcomes.c_str());
 
     watch.drain("records let out after the aborts");
     run_and_check(env);
@@ -965,10 +1014,65 @@ void expect_records(Env& env, const char* name) {
   }
 }
 
+// records that became possible to request near the halt
+struct HaltReach {
+  uint32_t before = 0;
+  uint32_t after = 0;
+};
+
+// Records of one round against the halt two cycles after the first failing answer. Problems are
+// collected, so that a failing run still reports every round.
+void check_halt(const RingWatch& watch, uint32_t records, const std::string& round, HaltReach& reach,
+                std::vector<std::string>& problems) {
+  const uint64_t failed = watch.error_cycle;
+  const uint64_t halt = failed + kHaltDelay;
+  const std::vector<uint64_t> bounds = watch.request_bounds(records);
+  uint32_t in_flight = 0;
+  for (uint32_t k = 0; k < records; k++) {
+    const RecordWrite* w = k < watch.writes.size() ? &watch.writes[k] : nullptr;
+    const uint64_t bound = bounds[k];
+    if (w && bound > halt)
+      problems.push_back(format("%s: record %u offered in cycle %llu, %lld cycles from the failing answer, but it "
+                                "could not be requested before %s, and the halt is in cycle %llu",
+                                round.c_str(), k, (unsigned long long)w->offered,
+                                (long long)w->offered - (long long)failed,
+                                bound == UINT64_MAX ? "the end of the round"
+                                                    : format("cycle %llu", (unsigned long long)bound).c_str(),
+                                (unsigned long long)halt));
+    if (w && (!w->answered || w->answer_cycle > halt)) in_flight++;
+
+    // the sweep's reach
+    if (bound > halt && bound <= halt + 8) reach.after++;
+    if (bound <= halt && bound + 8 > halt && (!w || w->offered > failed)) reach.before++;
+  }
+  if (in_flight > kRecordsInFlight)
+    problems.push_back(format("%s: %u record writes in flight after the halt in cycle %llu, counting those offered "
+                              "later", round.c_str(), in_flight, (unsigned long long)halt));
+}
+
+// every problem printed, the first raised
+void report_halt(const char* name, const HaltReach& reach, const std::vector<std::string>& problems) {
+  printf("%s: records that could be requested up to 8 cycles before the halt and were still waiting at the failing "
+         "answer %u, that could be requested only in the 8 cycles after it %u\n", name, reach.before, reach.after);
+  for (const std::string& line : problems) printf("%s: %s\n", name, line.c_str());
+  if (!problems.empty())
+    fail(format("%s: %zu problems with records around the halt, first in %s", name, problems.size(),
+                problems.front().c_str()));
+  if (!reach.before || !reach.after)
+    fail(format("%s: no record could be requested just %s the halt (scenario not reached)", name,
+                reach.before ? "after" : "before"));
+}
+
 // A record write answered with an error while the records behind it are already issued. A CQ_HEAD
 // write ends a set number of cycles from the error answer, with a value up to the failed record or
-// past it. No record is offered after the error answer, CQ_TAIL stops at the failed
-// record, and CQ_HEAD can reach it but not pass it.
+// past it, and the queue halts two cycles after the error answer. A record offered after the error
+// answer must have become possible to request by the halt cycle, that is its room under CQ_HEAD, the
+// answer that left at most three other record writes in flight and the record ahead of it all came
+// by then, and a record that became possible only later is never offered. At most four record
+// writes are in flight after the halt cycle, counting those offered later. Every record lands in its
+// own slot with room under the CQ_HEAD in force, and CQ_TAIL counts none of those behind the failed
+// record, stopping at it, while CQ_HEAD can reach the failed record but not pass it. The sweep must
+// place records that became possible to request on both sides of the halt cycle.
 
 void test_ring_complete_halt_queued(Env& env) {
   const char* name = "ring_complete_halt_queued";
@@ -1012,8 +1116,8 @@ void test_ring_complete_halt_queued(Env& env) {
   watch.restart();
 
   const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 16));
-  // late offers fail the test at the end
-  std::vector<std::string> late;
+  HaltReach reach;
+  std::vector<std::string> problems;
   for (uint32_t round = 0; round < rounds; round++) {
     const int64_t offset = static_cast<int64_t>(round % 8) - 3;
     const uint32_t choice = round / 8 % 2 == 0 ? 0 : 1;
@@ -1052,11 +1156,9 @@ void test_ring_complete_halt_queued(Env& env) {
     watch.write_head_refused(failing + 1, "CQ_HEAD past the failed record");
     watch.write_head_refused(watch.head - 1, "CQ_HEAD back after the halt");
     watch.check_ring("after CQ_HEAD writes on the halted queue");
-    for (const auto& [record, after] : watch.late_offers)
-      late.push_back(format("round %u: record %u offered %llu cycles after the error answer of record %u", round,
-                            record, (unsigned long long)after, failing));
     expect_records(env, name);
     expect_halt_log(env, name, env.cq_base() + 32ull * failing, env.cq_base() + 32ull * failing);
+    check_halt(watch, env.posted(), format("round %u, record %u failed", round, failing), reach, problems);
     recover(env, watch, name);
     submit(env, spec_for(table, {{1, 2}}));
     run_and_check(env);
@@ -1064,16 +1166,17 @@ void test_ring_complete_halt_queued(Env& env) {
     env.enable_ring();
     watch.restart();
   }
-  for (const std::string& line : late) printf("%s: %s\n", name, line.c_str());
-  if (!late.empty())
-    fail(format("%s: %zu records offered by a halted queue after the error answer, first in %s", name, late.size(),
-                late.front().c_str()));
+  report_halt(name, reach, problems);
 }
 
 // A ring of two, full, with every job slot held by a job that waits for room. A CQ_HEAD write lets
 // out one record, whose write fails, and a second CQ_HEAD write that gives room to the next job ends a
-// set number of cycles after the first. No record is offered after the error answer, CQ_TAIL stops at
-// the failed record, and BUSY falls with the waiting jobs dropped.
+// set number of cycles after the first. The queue halts two cycles after the error answer, so the
+// next record may be offered only when the second write ended by the halt cycle, and is never
+// offered when it ended later. At most four record writes are in flight after the halt cycle. Every
+// record lands in its own slot with room under the CQ_HEAD in force, CQ_TAIL stops at the failed
+// record, and BUSY falls with the waiting jobs dropped. The sweep must end the second write on both
+// sides of the halt cycle.
 
 void test_ring_complete_halt_full(Env& env) {
   const char* name = "ring_complete_halt_full";
@@ -1085,8 +1188,8 @@ void test_ring_complete_halt_full(Env& env) {
   Rng& rng = env.h.rng;
 
   const uint32_t rounds = static_cast<uint32_t>(env.h.options.number("rounds", 16));
-  // late offers fail the test at the end
-  std::vector<std::string> late;
+  HaltReach reach;
+  std::vector<std::string> problems;
   for (uint32_t round = 0; round < rounds; round++) {
     const uint64_t gap = round % 8;
     for (uint32_t j = 0; j < 10; j++) env.post(watch.job(table, JobKind::kGather, rng.chance(30)));
@@ -1122,9 +1225,6 @@ void test_ring_complete_halt_full(Env& env) {
     printf("%s: round %u: CQ_HEAD writes ended %lld and %lld cycles from the error answer, %zu records written\n",
            name, round, (long long)first_end - (long long)watch.error_cycle,
            (long long)second_end - (long long)watch.error_cycle, watch.writes.size());
-    for (const auto& [record, after] : watch.late_offers)
-      late.push_back(format("round %u: record %u offered %llu cycles after the error answer of record 2", round, record,
-                            (unsigned long long)after));
 
     // waiting jobs dropped
     env.h.run_until([&] { return !busy(env); }, 40000, "BUSY to fall with jobs waiting for room on a halted queue");
@@ -1133,6 +1233,7 @@ void test_ring_complete_halt_full(Env& env) {
     watch.write_head_refused(3, "CQ_HEAD past the failed record");
     expect_records(env, name);
     expect_halt_log(env, name, env.cq_base(), env.cq_base());
+    check_halt(watch, env.posted(), format("round %u, gap %llu", round, (unsigned long long)gap), reach, problems);
     recover(env, watch, name);
     for (uint32_t j = 0; j < 2; j++) submit(env, spec_for(table, {{3}}));
     run_and_check(env);
@@ -1140,15 +1241,13 @@ void test_ring_complete_halt_full(Env& env) {
     env.enable_ring();
     watch.restart();
   }
-  for (const std::string& line : late) printf("%s: %s\n", name, line.c_str());
-  if (!late.empty())
-    fail(format("%s: %zu records offered by a halted queue after the error answer, first in %s", name, late.size(),
-                late.front().c_str()));
+  report_halt(name, reach, problems);
 }
 
 // A descriptor read fails while records let out by a CQ_HEAD write wait for their answers. Those
 // records were issued before the halt, so they are counted once answered, and a CQ_HEAD write that
-// then gives room to the waiting jobs lets no record out. Aborts of the jobs the halt drops complete.
+// then gives room to the waiting jobs lets no record out. A job that the halt drops counts as
+// committed, so an abort of it is ignored, while an abort of a job still running is taken.
 
 void test_ring_complete_halt_fetch(Env& env) {
   const char* name = "ring_complete_halt_fetch";
@@ -1197,17 +1296,27 @@ void test_ring_complete_halt_fetch(Env& env) {
     if (!env.h.apb_write(reg::kControl, 0).error)
       fail(format("%s: RING_ENABLE cleared with records waiting for their answers on a halted queue", name));
 
-    // The outcome of an abort of a job that the halt drops is open, so it is printed. The abort is
-    // never rejected and lets no record out.
-    std::string outcomes;
-    for (const uint32_t seq : {4u, 6u, 8u}) {
-      const AbortResult result = env.abort_job(seq);
-      if (result.outcome == reg::kAbortRejected || result.outcome == reg::kAbortHeld)
-        fail(format("%s: ABORT_JOB %u, fetched, on a halted queue: outcome %u", name, seq, result.outcome));
-      outcomes += format(" %u:%u", seq, result.outcome);
+    // Job 4 has finished and waits for room, so the halt has dropped it and its abort is ignored.
+    // Jobs 6 and 7 took the slots that the two records freed, so job 6 is still running with its
+    // output write answers held, and its abort is taken. Job 8 is fetched without a slot, and whether
+    // the halt drops such a job is not specified, so its abort may be taken or ignored.
+    struct Expected {
+      uint32_t seq;
+      bool taken;
+      bool ignored;
+      const char* state;
+    };
+    const Expected expected[] = {{4, false, true, "finished and waiting for room"},
+                                 {6, true, false, "running with its output write answers held"},
+                                 {8, true, true, "fetched and waiting for a slot"}};
+    for (const Expected& e : expected) {
+      const AbortResult result = env.abort_job(e.seq);
+      const bool allowed = (e.taken && result.outcome == reg::kAbortTaken) ||
+                           (e.ignored && result.outcome == reg::kAbortIgnored);
+      if (!allowed)
+        fail(format("%s: round %u: ABORT_JOB %u on the halted queue, job %s: outcome %u", name, round, e.seq,
+                    e.state, result.outcome));
     }
-    printf("%s: round %u: aborts of fetched jobs on the halted queue (seq:outcome):%s\n", name, round,
-           outcomes.c_str());
     watch.gate_answers(true);
     env.h.run_until([&] { return watch.answered() == watch.writes.size() && !watch.offering(); }, 20000,
                     "the records' answers");
@@ -1375,35 +1484,40 @@ void test_ring_complete_irq_tail(Env& env) {
     run_and_check(env);
   }
 
-  // A record whose write failed is not said to be written, so COMPLETION and JOB_ERROR after one are
-  // printed.
-  watch.gate_answers(false);
-  env.write(reg::kIrqEnable, reg::kIrqCompletion);
-  env.write(reg::kIrqStatus, reg::kIrqAll);
-  const uint32_t base = env.posted();
-  add_error(env, error_at(env.cq_base() + 32ull * (base % watch.size()), kRespSlverr, true, 32));
-  env.halted = true;
-  env.post(watch.job(table, JobKind::kEmpty, true));
-  env.ring();
-  env.h.run_until([&] { return watch.writes.size() == base + 1 && !watch.offering(); }, 20000, "the failing record");
-  watch.gate_answers(true);
-  env.h.run(100);
-  const bool failed_sets = env.read(reg::kIrqStatus) & reg::kIrqCompletion;
-  printf("%s: COMPLETION %s after the failed record write of a job with IRQ set\n", name,
-         failed_sets ? "set" : "clear");
-  env.write(reg::kIrqEnable, reg::kIrqAll);
-  recover(env, watch, name);
-
-  // failed record of an invalid job
-  add_error(env, error_at(env.cq_base(), kRespSlverr, true, 32));
-  env.halted = true;
-  env.post(watch.job(table, JobKind::kInvalid, false));
-  env.ring();
-  env.h.run_until([&] { return watch.writes.size() == 1 && watch.answered() == 1; }, 20000, "the failing record");
-  env.h.run(100);
-  const bool error_sets = env.read(reg::kIrqStatus) & reg::kIrqJobError;
-  printf("%s: JOB_ERROR %s after the failed record write of an invalid job\n", name, error_sets ? "set" : "clear");
-  recover(env, watch, name);
+  // A record that CQ_TAIL never counts sets neither COMPLETION nor JOB_ERROR. In each case the write of
+  // one record fails while the record behind it is already offered, and that one is answered without
+  // error but not counted either.
+  for (const bool invalid : {false, true}) {
+    const uint32_t cause = invalid ? reg::kIrqJobError : reg::kIrqCompletion;
+    const char* cause_name = invalid ? "JOB_ERROR" : "COMPLETION";
+    watch.gate_answers(false);
+    env.write(reg::kIrqEnable, cause);
+    env.write(reg::kIrqStatus, reg::kIrqAll);
+    env.h.run(5);
+    first_high = UINT64_MAX;
+    const uint32_t base = env.posted();
+    add_error(env, error_at(env.cq_base() + 32ull * (base % watch.size()), kRespSlverr, true, 32));
+    env.halted = true;
+    for (int j = 0; j < 2; j++) env.post(watch.job(table, invalid ? JobKind::kInvalid : JobKind::kEmpty, !invalid));
+    env.ring();
+    env.h.run_until([&] { return watch.writes.size() == base + 2 && !watch.offering(); }, 20000,
+                    "the failing record and the one behind it");
+    watch.gate_answers(true);
+    env.h.run_until([&] { return watch.answered() == watch.writes.size(); }, 20000, "the records' answers");
+    env.h.run(100);
+    if (watch.writes[base].response == 0 || watch.writes[base + 1].response != 0)
+      fail(format("%s: record answers %u and %u, expected an error and then none", name,
+                  watch.writes[base].response, watch.writes[base + 1].response));
+    const uint32_t tail = watch.read_tail();
+    if (tail != base) fail(format("%s: CQ_TAIL %u after the write of record %u failed", name, tail, base));
+    if (env.read(reg::kIrqStatus) & cause)
+      fail(format("%s: %s set by records %u and %u, which CQ_TAIL never counts", name, cause_name, base, base + 1));
+    if (first_high != UINT64_MAX)
+      fail(format("%s: irq high in cycle %llu with only %s enabled and no record counted", name,
+                  (unsigned long long)first_high, cause_name));
+    env.write(reg::kIrqEnable, reg::kIrqAll);
+    recover(env, watch, name);
+  }
   submit(env, spec_for(table, {{5}}));
   run_and_check(env);
 }
