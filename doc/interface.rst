@@ -853,14 +853,15 @@ The queue halts two cycles after the failing response arrives. A halted queue
 requests no descriptor read and no completion record write. Those requested
 before the halt (at most two descriptor reads and four record writes) are still
 issued, also while they wait for ready. Jobs in the slots run to their end and
-are dropped without records. A job that the halt drops counts as committed, so
-an abort that finds it dropped is ignored. Records already acknowledged stay
-counted in ``CQ_TAIL``, and so does a record whose write was requested before
-the halt and is answered without error after it. Records are counted in
-sequence order, so no record behind one whose write failed is counted. Software
-recovers by waiting for ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling
-the ring again. Until ``RING_ENABLE`` is cleared, descriptors posted but not
-fetched keep the job engine's clock running and a Q-Channel request is denied.
+are dropped without records, and descriptors fetched but not yet started are
+dropped too. A job that the halt drops counts as committed, so an abort that
+finds it dropped is ignored. Records already acknowledged stay counted in
+``CQ_TAIL``, and so does a record whose write was requested before the halt and
+is answered without error after it. Records are counted in sequence order, so
+no record behind one whose write failed is counted. Software recovers by
+waiting for ``BUSY`` to fall, clearing ``RING_ENABLE`` and enabling the ring
+again. Until ``RING_ENABLE`` is cleared, descriptors posted but not fetched
+keep the job engine's clock running and a Q-Channel request is denied.
 
 When several causes end one job in the same cycle, the status is the first
 of INDEX_ERROR, READ_ERROR, OFFSET_ERROR, ARRAY_ERROR and ABORTED. Otherwise
