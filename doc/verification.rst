@@ -1125,6 +1125,18 @@ otherwise it runs with the ``short`` profile and clock gating on.
        ``SQ_TAIL`` or ``CQ_HEAD`` in force when it is made, and a write of the
        value held must be accepted.
      -
+   * - ``ring_complete_*`` (``dv/tb/tests_ring_complete.txt``)
+     - Requests that meet on the completion ring, in rings of two to eight
+       records. ``CQ_HEAD`` writes are swept across the cycles of a record's
+       address handshake, answer and count, and made with partial strobes,
+       full rings with every slot waiting meet job and queue aborts, record
+       writes fail with records queued behind them, ``RING_ENABLE`` is
+       cleared around records in flight, and interrupts are compared with
+       ``CQ_TAIL``. A watch checks every record write against the ``CQ_HEAD``
+       in force when it is offered, its slot and its fields, and checks that
+       after a failing answer only records that could be requested before the
+       halt are offered, at most four in flight.
+     -
    * - ``hunt_*``, ``beat_stress_abort_output`` and
        ``beat_stress_abort_slice`` (``dv/tb/tests_hunt.txt``)
      - Combinations no other test makes: gather and scatter-add jobs in one
