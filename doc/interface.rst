@@ -276,7 +276,9 @@ index of count *k* is *k* mod ring size.
 
 Every descriptor has a 32-bit sequence number: the count of descriptors posted
 before it since the ring was enabled. Writing ``RING_ENABLE`` from 0 to 1 sets
-``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero.
+``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD`` and ``CQ_TAIL`` to zero. Clearing
+``RING_ENABLE`` drops the descriptors posted but not yet reached, without
+records.
 
 Software posts descriptors by writing them to the ring and then writing the new
 count to ``SQ_TAIL`` (the doorbell). The block fetches descriptors in ring
@@ -917,7 +919,9 @@ ABORTED in sequence order without being read. A descriptor whose read was
 requested before the queue abort is taken is still read, as for a held abort,
 and its data is discarded. A doorbell written after the abort, which on APB is
 always a later transfer, posts new jobs that run normally. Held aborts are
-dropped when the ring is disabled.
+dropped when the ring is disabled. While ``RING_ENABLE`` is 0, an abort that
+would be held answers held and is dropped at once, and a queue abort is taken
+and has no effect.
 
 Completion record
 -----------------
