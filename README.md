@@ -161,7 +161,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Adagrad throughput, the architecture's target (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, 4,000 positions over unique random rows sorted by index, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 86.3% and 87.4% (port 0 and port 1), on a harness built without coverage | `perf_adagrad_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
-| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis (known issues) | `make synth` |
+| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis. Macro pins are timed with the typical view at both corners (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,210 of 4,215), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `make ci` below, checked again after two exclusions followed their moved lines and two were added for the table's new words. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
@@ -237,7 +237,11 @@ largest idle consumer at 1.94 mW. The run took 72 minutes beside other builds.
 `syn/constraint.sdc`: one 2.5 ns clock, separate minimum and maximum delays on
 every port, the reset untimed before placement. Figures before placement,
 ideal clock and no wire delay, on the design with scatter-add and the reorder
-buffer's write stage. Synthesis took 4,690 s and timing 1,202 s on an 8-core
+buffer's write stage. The platform's RAM macros (`fakeram` and `fakeregfile`)
+have Liberty views at the typical condition only (0.7 V, 25 C), and the flow
+and `make timing` use that view at the slow and at the fast corner, so every
+path that starts or ends at a macro pin is timed with typical macro arcs at
+both corners (known issues). Synthesis took 4,690 s and timing 1,202 s on an 8-core
 machine at a load average of 7 to 15.
 
 | corner | check | WNS (ps) | TNS (ps) | worst slack (ps) |
@@ -315,17 +319,23 @@ routing:
 |---|---|---|---|---|---|---|---|---|
 | `mk_fp_fma` (one lane) | +610.1 | +10.2 | +1,259.3 | +17.7 | 0 | 9,510 | 1,077 | 61 min |
 | `mk_fp_dequant` (one lane) | +783.4 | +10.0 | +1,328.3 | +22.8 | 0 | 5,699 | 604 | 26 min |
-| `mk_ctl_axi` | +652.3 | +20.3 | +839.2 | +22.1 | 0 | 12,019 | 1,378 | 46 min |
-| `mk_job_engine` | +347.7 | +96.2 | +736.6 | +45.8 | 0 | 50,602 | 6,061 | 162 min |
+| `mk_ctl_axi` | +530.6 | +21.0 | +804.9 | +22.8 | 0 | 11,885 | 1,371 | 21 min |
+| `mk_job_engine` | +216.8 | +62.8 | +707.0 | +27.2 | 0 | 56,255 | 6,815 | 78 min |
 
-The run times were measured with four cores on a machine with a load average
-of 8 to 27. The job engine's detailed routing took 109 minutes and 13.2 GB.
-`make gate` passed on all four routed netlists: the `fp_fma` testbench
-(284,138 vectors), the dequantize part of the `fp_misc` testbench (163,840
-vectors), the `ctl_axi` testbench (2,148 reads and 1,860 writes) and the
-`job_engine` testbench (958 job error pulses, 81 scatter-add jobs) ran on the
-netlists, and each left a reset from X with every control output known (19
-outputs of the job engine).
+`make pnr` fails a unit on a negative setup or hold slack at either corner, a
+router DRC violation or a missing figure. The run time is the sum of the flow's
+steps. `mk_ctl_axi` and `mk_job_engine` were laid out again from the RTL of
+this release, the job engine with four cores and the control manager with
+three, side by side and beside other builds on the 8-core machine. The job
+engine's detailed routing took 51 minutes and 14.8 GB. `mk_fp_fma` and
+`mk_fp_dequant` keep their earlier layouts, measured with four cores at a load
+average of 8 to 27, because their RTL files have not changed since. `make gate`
+passed on all four routed netlists: the `fp_fma` testbench (284,138 vectors),
+the dequantize part of the `fp_misc` testbench (163,840 vectors), the `ctl_axi`
+testbench (2,349 reads and 1,991 writes) and the `job_engine` testbench (943
+job error pulses, 109 scatter-add and Adagrad jobs, 6 of them Adagrad) ran on
+the netlists, and each left a reset from X with every control output known (16
+outputs of the control manager, 19 of the job engine).
 
 A clean-clone `.ci/run` with an empty home folder took 1,823 s on the 8-core
 machine with nothing else running. Lint ended at 115 s, the models at 142 s
@@ -356,6 +366,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Adagrad read counts at 4 KB boundaries | The Adagrad monitor counts a gradient vector split at 4 KB as one read only when its second half follows its first half on the port, and counts a row read split there likewise. Two real reads whose bursts look the same as such a pair (a vector ending just before a 4 KB boundary and the next vector) would be counted as one. No test produces that case. |
 | Index streamer top over 600 lines | After the Adagrad path was split off and the array reads and path selection moved to `mk_index_streamer_read` and `mk_index_streamer_paths`, `mk_index_streamer.sv` holds 619 lines. The error log and events are the next part to move. |
 | Layout of the top level and of most units | The full design (3.83 million cells) does not fit in the 24 GB of the machine, so units are laid out one at a time, and the units that were not laid out keep the figures of `make synth` before placement. `mk_row_cache` with two ways is a missed target after five attempts. The first three, with 152 data macros of 64 x 28 bits and 16 tag macros, failed macro placement at 40% utilization, stopped in global placement at 25%, and on a 280 um core stopped in clock-tree synthesis (hold repair at its buffer limit with the port delays against an ideal clock) and, with the port delays against a virtual clock of 900 ps source latency (`MK_PORT_LATENCY`), in timing-driven global placement (GPL-0305, the step length diverged). With 16 data macros of 64 x 256 bits and 8 tag macros (50,421 cells after synthesis), a 300 um core, `PLACE_DENSITY` 0.45 and global placement that is not timing-driven, the fourth attempt placed the macros in 33 s and the cells in 26 minutes (routing congestion estimate 1.41) and legalized them, with setup at -295.2 ps after detailed placement (a fill queue to a data macro's address). Clock-tree synthesis repaired setup to 0.0 ps and then stopped when 26 of 6,443 hold buffers could not be legalized in front of one data macro (DPL-0036), 55 minutes into the run. The data macros' clocks arrive 0.87 to 1.42 ns after the clock port, behind each way's clock gate and wires that the tree builder leaves unbuffered, against 0.93 to 0.99 ns at the flops, so the latest macros need hold buffers on hundreds of pins. The fifth attempt restarted clock-tree synthesis from that placement with a wider legalization window (`syn/legalize.tcl`), inserted 1,406 hold buffers and legalized them, and ended clock-tree synthesis at -31.4 ps setup (a fill queue to a data macro) and -29.4 ps hold (a fill-queue entry to a data macro) at the slow corner, with 510 ps of clock skew between a flop and a way's clock gate. Global routing then ran its extra iterations to remove overflow and was stopped after 15 of 30, 74 minutes into the attempt, because the total overflow had only fallen from 34,752 tracks after 5 iterations to 29,852 after 10 and 25,033 after 15 (12,523 congested cells of the routing grid), nearly all on the nets of the data macros' write and read buses and on the ports' fill and result data. That is the best figure. The cache was not routed, and `make gate` did not run on it. A larger core for the cache's wiring, and clock gates per data macro pair instead of per way so that the macros' clocks are balanced, are the next steps. |
+| Macro pins timed with typical views | The `fakeram` and `fakeregfile` Liberty files carry only `operating_conditions(tt_1.0_25.0)`, and `syn/config.mk` adds them to the slow and the fast library lists alike, so the setup and hold checks and the clock-to-output delays at every macro pin use typical figures in the slow-corner and in the fast-corner analysis. The worst setup path of `make synth` (+87.1 ps, a fill queue of the hot-row cache to a data macro's address), the 2.0 ps hold misses on flop-to-macro data pins at the fast corner and the hold repair in front of the cache's data macros in its layout all end at such pins. Slow-corner and fast-corner sign-off at macro pins is therefore a missed target. No derate per corner was set, because the platform gives no corner figures for the macros to take it from. The units laid out and routed (`mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine`) hold no macro. |
 | Hold at the fast corner before placement | The full netlist misses hold by up to 2.0 ps (TNS -521.9 ps) on flop-to-macro data pins with no logic between them, left to hold repair in layout. The four routed units meet hold after repair. |
 | Gate-level checks of the full netlist | `make gate_synth` on the whole 3.83-million-cell netlist stopped when the Icarus compiler reached its 14 GiB address-space limit, so the reset from X now also runs on each unit module of that netlist (`make gate_synth UNIT="mk_rob_0 ..."`, 29 to 135 s and 1.9 to 8.4 GiB a unit). Twelve of the fifteen unit modules leave reset with every control output known: the control manager, job engine, register block, both update tables, both row writers, the row address generator, the eight-way cache, the output writer, unpack and the reduction datapath (the last with 13 GiB allowed). Three fail. In `mk_index_streamer`, `array_read.arvalid` and `outstanding` are X from the first cycle after reset, because bits of the fetch pointers stay X through reset. In `mk_rob_0` and `mk_rob_1`, `busy`, `row.release_valid`, `row.ready`, `beat.valid` and `log.valid` are X during and after reset, because the top bit of the allocation pointer stays X. Those bits do reset in the netlist. Synthesis merged the reset into their next-state logic so that the flop's own output reaches the last cell twice (for the allocation pointer's top bit, an OA21 whose other input is an OAI21 of the same bit), which gives 0 under reset for either value of the bit but X in a simulation that starts from X. The fetch pointers' bits end in the same OA21 pattern. The power controller is flattened into the top level there, and its own synthesis passed the check (3 outputs). One top-level harness was built by hand with the flattened netlists of the job engine, the control manager and the power controller (each from the flow's synthesis step) in place of their RTL, their checkers and probe left out, and it passed 14 top-level tests (`fp32_sum_one_bag`, `fp32_sum_many_bags`, `queue`, `invalid`, `write_error`, `descriptor_error`, `cq_full`, `abort_running`, `abort_inflight`, `abort_unfetched`, `reset_running`, `reset_stopped`, `qchannel`, `scatter_formats`). No make target builds that harness. A second one with the eight-way cache's netlist as well (110 MB flattened) was killed when Verilator ran out of memory beside a layout, and no other unit has run at the top level as a netlist. The cache's testbench reads internal signals of the cache and cannot run on its netlist. |
 | Power activity coverage | Only 0.9% to 8.4% of the leaf pins of a part (84.1% of the top level's own cells) take their activity directly from the waveform, and OpenSTA propagates the rest. |
@@ -363,7 +374,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above and the layout of `mk_ctl_axi` were measured before these changes and were not repeated. The control manager's address path from `mc_awready` to the output writer is new and was not timed. |
+| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above were measured before these changes and were not repeated. `mk_ctl_axi` and `mk_job_engine` were laid out again after them (layout table), so the control manager's address path from `mc_awready` to the output writer is timed only in the control manager's own layout, against the port delays of `syn/constraint.sdc`. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | `make ci` time | The last clean-clone `.ci/run` took 1,267 s with 422 entries, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met with a margin that depends on the load of the machine. M50's copy still builds the whole top-level harness without coverage, because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the entries new to the `make ci` run of 1,593 s were added to `dv/times.txt` from it. |
