@@ -1125,6 +1125,21 @@ otherwise it runs with the ``short`` profile and clock gating on.
        ``SQ_TAIL`` or ``CQ_HEAD`` in force when it is made, and a write of the
        value held must be accepted.
      -
+   * - ``ring_submit_*`` (``dv/tb/tests_ring_submit.txt``)
+     - Requests that meet on the submission ring, in rings of two to 65,536
+       descriptors. Doorbells land in the cycle of a descriptor's address
+       handshake or last beat and fill the ring with reads in flight, slots
+       are rewritten as soon as ``SQ_HEAD`` passes them, job, held and queue
+       aborts are swept over the cycles of a fetch held by ``arready`` or by
+       its data, reads and record writes fail around the fetch,
+       ``RING_ENABLE`` is written around doorbells and halts, and Q-Channel
+       requests meet doorbells. A watch checks every descriptor read for ring
+       order, once only and never beyond ``SQ_TAIL``, allows after an abort
+       or a halt only the reads and records that could be requested before
+       it, and checks that ``SQ_HEAD`` passes no descriptor whose read has not
+       returned. Sequence numbers near 2^32 are not reached, because the ring
+       counts start from zero.
+     -
    * - ``ring_complete_*`` (``dv/tb/tests_ring_complete.txt``)
      - Requests that meet on the completion ring, in rings of two to eight
        records. ``CQ_HEAD`` writes are swept across the cycles of a record's
