@@ -164,11 +164,11 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis. Macro pins are timed with the typical view at both corners (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
-| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,212 of 4,217), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `.ci/run` of 1,527 s below. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
+| 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,212 of 4,217), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `.ci/run` of 1,277 s below. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
 | Reorder-buffer tag bookkeeping proved at 8 entries | all 25 invariant groups proved unbounded, the rows group also checked from reset to a depth of 13 cycles, cover reaches all ten points at step 15 and a full buffer of reads followed by a reused beat slot at step 12 (28 tasks) | `make formal` |
 | Update-table bookkeeping proved (four destinations, two closing entries) | all eleven groups proved unbounded (induction of depth one, yices), cover reaches all five points, 56 s of task time for the twelve tasks in the quiet clean-clone `make ci`. Run mode (`update_run`, nine tasks): six groups proved unbounded by abc pdr, the close at a run's last position checked to 20 cycles and the closing row and momentum reads to 13 cycles from reset, cover reaches a row in two runs at step 11, 87 s of task time for the nine tasks | `make formal` |
 | Mutants killed, proved equivalent or waived (at most two) | 70 rows (35 control, 35 datapath): 63 killed, 7 proved equivalent (M13, M22 and M46 by eqy, M64 by a miter of the scatter path from a shared starting state, M72 by a miter of the age order with the update-table proof's `touched` task, M73 by a miter of the top level's power glue with the output writer's `busy_while_offered` task, M30 by a miter of the unpack unit with its buffer entries swapped from power-on), none waived; the fourth draw (M61 to M72, 11 rows after M63's line left with the range unit) covers the scatter-add RTL, and M73 brings back the fault of M49, whose line had only been extended | `make mutants` |
-| `make ci` within 30 minutes on 8 cores | 1,527 s (25 minutes 27 s) in a clean-clone `.ci/run` with an empty home folder, beside one helper's test build: lint, elaboration, six models, 447 tests, proof tasks and checks with the coverage check, and 70 mutant rows (63 killed, 7 equivalent). That tree lacked the 20 `ring_submit_*` entries, which take about 90 s of job time. The `.ci/run` before, with 422 entries, took 1,267 s on a quiet machine, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
+| `make ci` within 30 minutes on 8 cores | 1,277 s (21 minutes 17 s) in a clean-clone `.ci/run` with an empty home folder on a quiet machine: lint, elaboration, six models, 467 tests, proof tasks and checks with the coverage check, and 70 mutant rows (63 killed, 7 equivalent). A clean-clone `.ci/run` of the tree without the 20 `ring_submit_*` entries took 1,527 s beside another build. The `.ci/run` before, with 422 entries, took 1,267 s, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s. A 2-core machine was not measured (about four times as long is expected) | `.ci/run` (`make ci`) |
 | Murphi models under five minutes | six models, no error: `read_protocol` 321,372 states, `pipeline` 1,517,182, `update_protocol` 1,719,329, `update_pipeline` 206,548, `run_protocol` 4,105,684 (55 to 75 s with two threads), `run_pipeline` 853,694 (27 to 35 s); all six took 214 s in one `make model` run beside other builds | `make model` |
 
 The data-cycle fraction counts the cycles with `rvalid && rready` on a row
@@ -377,7 +377,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above were measured before these changes and were not repeated. `mk_ctl_axi` and `mk_job_engine` were laid out again after them (layout table), so the control manager's address path from `mc_awready` to the output writer is timed only in the control manager's own layout, against the port delays of `syn/constraint.sdc`. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
-| `make ci` time | The last clean-clone `.ci/run` took 1,527 s with 447 entries beside another build, the one before 1,267 s with 422 entries on a quiet machine, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met with a margin that depends on the load of the machine. M50's copy still builds the whole top-level harness without coverage, because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the ring entries were added to `dv/times.txt`, from the `.ci/run` of 1,527 s and, for `ring_submit_*`, from runs on a harness without coverage, tripled. |
+| `make ci` time | The last clean-clone `.ci/run` took 1,277 s with 467 entries on a quiet machine, one with 447 entries 1,527 s beside another build, one with 422 entries 1,267 s, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met with a margin that depends on the load of the machine. M50's copy still builds the whole top-level harness without coverage, because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the ring entries were added to `dv/times.txt`, from the `.ci/run` of 1,527 s and, for `ring_submit_*`, from runs on a harness without coverage, tripled. |
 | Update-table proof reduced | Four destinations, two closing entries and at most four steps in flight. The usable-destination limit never binds at that size, and the gradient ring and the least-recently-joined choice are checked in simulation only. The property that every destination ranked by the age order was touched since reset, on which M72's miter rests, is proved at four destinations and only simulated at 64. The run-mode tasks assume none of the scatter-add invariants and start from reset, and two of their groups are bounded: `closes` (20 cycles) and `reads` (13 cycles, past the step-11 cover of a row in two runs), because pdr did not finish them. The proof sees the written pulse as one input, so that the pulse follows the last write response of both the row and the momentum is left to the row writer's checker in simulation, as are the parking ring and the owned words of a run's gradient requests. |
 | Scatter-add unit testbench gaps | The update table testbench checks the least-recently-joined choice only when the reorder buffer accepted requests on the two edges before the close, and otherwise checks only that the closed destination was idle. The address generator's scatter mode has no reset-under-traffic phase in its own testbench (the top-level `scatter_reset` has one). The reduction testbench does not count flagged occurrences exactly under an abort. `range_behind_error` reaches the range unit's wait for a pending array or offset log entry only when the entry belongs to the job posted behind. No case with the job's own entry reaches it (40 gather cases in `range_behind_error_same`, 80 scatter-add cases), and a scatter-add job never has a running job behind it. |
 | Start and end of a scatter-add job at the ports | A scatter-add job starts when every job ahead of it has committed, and no job starts behind it until its record is queued, neither of which is visible at the ports. The environment gives a scatter-add job the row traffic from its first array read to the first array read of another job or its own completion record's write address, so it relies on the jobs' arrays not sharing a 32-byte beat. |
