@@ -161,7 +161,7 @@ DESIGN_CONFIG=syn/config.mk WORK_HOME=build/ci/flow UNIT=name clean_all`).
 | Adagrad throughput, the architecture's target (the requirements give none): at least 80% of cycles carry a read or a write data beat on both ports, FP16 table of dimension 128, FP32 gradients, 4,000 positions over unique random rows sorted by index, 200 to 264 cycles on reads and write responses, cache off, one data beat a cycle per port shared by reads and writes | 86.3% and 87.4% (port 0 and port 1), on a harness built without coverage | `perf_adagrad_fp16_d128` in `make test` |
 | Traffic: at least 40% of row reads served by the cache or by coalescing on a Zipf (s = 1.05) trace over a one-million-row INT8 table of dimension 64 | 47.4% (4,809 rows from the cache and 4,669 coalesced of 20,000) | `traffic_zipf` in `make test` |
 | Idle power at most 5% of the throughput case | 0.36%: the idle stretch of `idle` takes 2.88 mW dynamic and the steady stretch of `perf_fp16_d128` 810.4 mW. The steady stretch of `perf_scatter_fp16_d128` takes 770.1 mW, of which idle is 0.37% (no target). Leakage is 122 to 123 mW in each case | `make power` |
-| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis. Macro pins are timed with the typical view at both corners (known issues) | `make synth` |
+| 400 MHz on ASAP7, full design before placement | setup met at the slow corner, worst slack +87.1 ps (the hot-row cache's fill path at the top level), reorder buffers +814.7 / +844.2 ps, update tables +795.0 / +769.6 ps, row writers +837.6 / +827.5 ps. Hold missed by 2.0 ps at the fast corner before clock-tree synthesis. Macro pins are timed with the typical view at both corners, and units changed after these figures (known issues) | `make synth` |
 | 400 MHz on ASAP7 after routing, no DRC violation | met for `mk_fp_fma`, `mk_fp_dequant`, `mk_ctl_axi` and `mk_job_engine` (table below). `mk_row_cache` was not routed in five attempts (known issues), and the other units were not laid out | `make pnr UNIT=name` |
 | The synthesized netlist passes a top-level test and leaves reset from X with every control output known | not met. Reset from X passes on 12 of the 15 unit modules of the netlist and fails on the index streamer and both reorder buffers. 14 top-level tests passed with the netlists of the job engine, control manager and power controller in place of their RTL, in a harness built by hand (known issues) | `make gate_synth UNIT=name` |
 | 90% of the design's lines and branches, every control state-machine branch, every cover point | 99.9% of lines (4,212 of 4,217), 99.8% of branches (1,700 of 1,704), 92 of 92 state-machine points, 208 of 208 cover points (the scatter-add points and the range unit's Adagrad holder included), from the coverage data of the clean-clone `.ci/run` of 1,277 s below. No cover module yet targets the optimizer unit, the run mode or the streamer's Adagrad path (known issues). Toggles reach 89% in the control unit testbenches | coverage check in `make test` |
@@ -374,7 +374,7 @@ its reason in `dv/known_failures.txt`, which lists none, and would not fail
 | Reorder-buffer proof, bounded run | Every group is proved unbounded. `formal_bounded` checks the rows group from reset to a depth of 13 cycles (76 s with abc bmc3 in a trial run), past step 12, where the reuse cover point is first reached. From reset the pending group reaches only 7 cycles within the 840-second limit, so it is not in the bounded run. |
 | Equivalent mutants proved by SymbiYosys miters | The requirements name eqy or mcy for a mutant that survives. eqy from reset does not decide M30, M64, M72 or M73, so each is proved by a SymbiYosys miter of the original and the mutated unit (`formal/unpack`, `formal/index_streamer`, `formal/update_table`, `formal/emb`), M72 and M73 under an assumption that a proof task of the original design shows. M72's assumption is proved at four destinations and only simulated at 64. |
 | A halted queue keeps the job engine clocked | After a descriptor-read or completion-write error halts the queue with descriptors posted behind it, those descriptors count as waiting, as the specification states, so the job engine's clock keeps running and every Q-Channel request is denied until software clears `RING_ENABLE`. Software must clear it to recover in any case. |
-| Output writer, control manager and port clocks changed after their figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The synthesis, timing and power figures above were measured before these changes and were not repeated. `mk_ctl_axi` and `mk_job_engine` were laid out again after them (layout table), so the control manager's address path from `mc_awready` to the output writer is timed only in the control manager's own layout, against the port delays of `syn/constraint.sdc`. |
+| Units changed after the synthesis, timing, power and gate-level figures | An output address of an aborted gather job could reach the pins up to 24 cycles after the `ABORT_JOB` write completed, which the specification does not allow (found by `hunt_abort_output`, `hunt_abort_mix` and `beat_stress_abort_output`, with AW and W backpressure). The output writer now offers each address from its bag state and withdraws it in the cycle its job shows aborted, and the control manager takes an output address into its slice only when the address goes straight to the head, that is when the slice is empty or its held address is accepted at the pins in that cycle. Each port's update table and row writer now run on a clock of their own that stops outside scatter-add jobs, where the gather busy figure had given them 6.0 mW and 4.1 mW a port. The RAM wrappers now choose fewer, larger macros, and the Adagrad RTL was added. The register block refuses `SQ_TAIL` and `CQ_HEAD` writes that move a count back, which adds a 33-bit magnitude compare to each ring write rule, on the path from `paddr`, `pstrb` and `pwdata` to `pslverr` and the register write in the APB setup cycle. The `make synth`, `make timing`, `make power` and `make gate_synth` figures above were measured before these changes and were not repeated. `mk_ctl_axi` and `mk_job_engine` were laid out again after them (layout table), so the control manager's address path from `mc_awready` to the output writer is timed only in the control manager's own layout, against the port delays of `syn/constraint.sdc`. |
 | Clock gate checker's time-zero flag | `mk_clock_gate_chk` alone keeps a flag set by an initial block. The gate has no reset, its checks need the level of `clk` before each edge, and the C++ testbench drives `clk` before it evaluates, so `$sampled(clk)` already gives the new level. The RAM wrapper checkers, which also have no reset, start each check one edge late instead. |
 | Control manager counters wider than needed | The open-transaction counters of `mk_ctl_axi` are 10 bits wide, although the clients' limits (128 output and 4 completion writes, 8 descriptor reads and 48 array bursts) fit in 8 bits. Narrowing them changes the logic and was left for a change of its own. |
 | `make ci` time | The last clean-clone `.ci/run` took 1,277 s with 467 entries on a quiet machine, one with 447 entries 1,527 s beside another build, one with 422 entries 1,267 s, and earlier ones with 350 entries took 1,616 s, 1,823 s and 1,807 s, so the 30-minute aim is met with a margin that depends on the load of the machine. M50's copy still builds the whole top-level harness without coverage, because the harness's compile commands hold the copy's absolute paths, and sharing those objects with the test runner is the next step. The expected times of the ring entries were added to `dv/times.txt`, from the `.ci/run` of 1,527 s and, for `ring_submit_*`, from runs on a harness without coverage, tripled. |
